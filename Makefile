@@ -1,0 +1,61 @@
+# Rizhao-SCC build, lint, elaboration and tests
+
+SHELL := /bin/bash
+BUILD := $(CURDIR)/build
+TOP_F := rtl/rz_scc.f
+
+# Shipped builds: NumCu NumBanks DetEntries
+BUILDS := 16x8x256 4x2x64 2x1x64
+
+.PHONY: all lint elab test latency model clean
+
+all: lint elab test
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  IFS=x read cu bk det <<< "$$b"; \
+	  echo "lint verilator $$b"; \
+	  verilator --lint-only -Wall -f $(TOP_F) --top-module rz_scc_build -GNumCu=$$cu -GNumBanks=$$bk -GDetEntries=$$det; \
+	  echo "lint slang $$b"; \
+	  slang -q -f $(TOP_F) --top rz_scc_build -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det; \
+	done
+	@echo "PASS lint"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  IFS=x read cu bk det <<< "$$b"; \
+	  echo "elab yosys $$b"; \
+	  yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -f $(TOP_F) --top rz_scc_build -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det; \
+	    hierarchy -check -top rz_scc_build; proc; write_rtlil $(BUILD)/elab/$$b.il; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    flatten; opt_clean; check -assert"; \
+	  if grep -B3 -E "connect .A [0-9]+'x+$$" $(BUILD)/elab/$$b.il | grep -q 'cell .buf'; then \
+	    echo "FAIL elab $$b: undriven nets (read_slang ties them to x):"; \
+	    grep -B4 -A1 -E "connect .A [0-9]+'x+$$" $(BUILD)/elab/$$b.il | grep -E 'connect .Y' | sort -u | head -20; \
+	    exit 1; \
+	  fi; \
+	done
+	@echo "PASS elab"
+
+-include dv/model/model.mk
+-include dv/l1/l1.mk
+-include dv/l2/l2.mk
+-include dv/xbar/xbar.mk
+-include dv/mem/mem.mk
+-include dv/ctrl/ctrl.mk
+-include dv/tb/tb.mk
+-include dv/murphi/model.mk
+
+
+test:
+	@rc=0; for t in test-model test-xbar test-mem test-ctrl test-l1 test-l2 test-top; do \
+	  if $(MAKE) -n $$t >/dev/null 2>&1; then \
+	    $(MAKE) --no-print-directory $$t || rc=1; \
+	  else \
+	    echo "FAIL $$t (target missing)"; rc=1; \
+	  fi; \
+	done; exit $$rc
+
+clean:
+	rm -rf $(BUILD)

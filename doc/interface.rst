@@ -1,0 +1,511 @@
+Interface specification
+=======================
+
+Rizhao-SCC is the memory side of a GPU with ``num_cu`` compute units (CUs).
+Each CU drives one load-store port into its own L1 data cache. The L1s share
+``num_banks`` L2 banks through a crossbar, every pair of banks shares one AXI4
+memory port, and an APB4 slave gives software its registers. This page
+specifies everything that can be seen at those ports. It is written so that a
+testbench and a reference model can be built from it alone.
+
+The programming model is scoped release consistency with workgroup (wg),
+agent and system scopes. A workgroup runs on one CU, so wg scope normally
+stays inside one L1. The block must also give correct results when software
+marks synchronization as wg scope and the data in fact moves between CUs.
+
+Configuration
+-------------
+
+The build is set by one parameter, ``Cfg`` of type ``rz_pkg::rz_cfg_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Supported
+     - Meaning
+   * - ``num_cu``
+     - 16
+     - 2 to 16
+     - CUs, CU ports and L1 caches
+   * - ``num_banks``
+     - 8
+     - 1, 2, 4, 8
+     - L2 banks, 64 KiB each
+   * - ``det_entries``
+     - 256
+     - 64 to 256
+     - scope-mismatch detector entries, split evenly over the banks
+   * - ``sync_slots``
+     - 4
+     - 1 to 4
+     - acquire-type accesses that one L1 keeps outstanding
+   * - ``xbar_depth``
+     - 2
+     - 1 to 4
+     - normal-lane crossbar buffer depth per CU and bank
+   * - ``wbq_depth``
+     - 16
+     - 8 to 32
+     - write-back data entries per memory port
+   * - ``addr_w``
+     - 40
+     - 40
+     - physical address bits
+
+The block has ``max(1, num_banks / 2)`` memory ports. Fixed sizes: L1 16 KiB,
+4-way, 64-byte lines, a 16-line write-combining buffer (WCB) and 32 miss
+entries. L2 bank 64 KiB, 16-way, 64 MSHRs.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - the only clock (400 MHz target)
+   * - ``rst_ni``
+     - in
+     - logic
+     - active-low asynchronous reset
+   * - ``cu_req_valid_i[num_cu]``
+     - in
+     - logic
+     - request valid, one per CU
+   * - ``cu_req_ready_o[num_cu]``
+     - out
+     - logic
+     - request ready
+   * - ``cu_req_i[num_cu]``
+     - in
+     - ``rz_cu_req_t``
+     - request
+   * - ``cu_rsp_valid_o[num_cu]``
+     - out
+     - logic
+     - response valid, no ready
+   * - ``cu_rsp_o[num_cu]``
+     - out
+     - ``rz_cu_rsp_t``
+     - response
+   * - ``axi_req_o[ports]``
+     - out
+     - ``rz_axi_req_t``
+     - AXI4 master requests (AW, W, AR, B and R ready)
+   * - ``axi_rsp_i[ports]``
+     - in
+     - ``rz_axi_rsp_t``
+     - AXI4 master responses (B, R and the ready signals)
+   * - ``apb_req_i``
+     - in
+     - ``rz_apb_req_t``
+     - APB4 slave request
+   * - ``apb_rsp_o``
+     - out
+     - ``rz_apb_rsp_t``
+     - APB4 slave response
+   * - ``irq_o``
+     - out
+     - logic
+     - level interrupt, see ``IRQ_ENABLE``
+
+Request and response types are type parameters of ``rz_scc`` with the
+``rz_pkg`` structs as defaults.
+
+CU request
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - 2
+     - ``LOAD`` (0), ``STORE`` (1), ``ATOMIC`` (2), ``FENCE`` (3)
+   * - ``addr``
+     - 40
+     - byte address. Loads and stores use the line ``addr[39:6]`` and ignore
+       ``addr[5:0]``. Atomics use the whole address.
+   * - ``mask``
+     - 64
+     - byte mask within the line for loads and stores. Bit ``i`` selects byte
+       ``i`` of the line.
+   * - ``data``
+     - 512
+     - store data, byte ``i`` in ``data[8i+7:8i]``
+   * - ``amo``
+     - 4
+     - atomic opcode, see below
+   * - ``size64``
+     - 1
+     - atomic size, 0 for 4 bytes and 1 for 8 bytes
+   * - ``operand``
+     - 64
+     - atomic operand (low 32 bits for a 4-byte atomic)
+   * - ``compare``
+     - 64
+     - compare value of a compare-and-swap
+   * - ``order``
+     - 2
+     - ``RELAXED`` (0), ``ACQUIRE`` (1), ``RELEASE`` (2), ``ACQ_REL`` (3)
+   * - ``scope``
+     - 2
+     - ``WG`` (0), ``AGENT`` (1), ``SYSTEM`` (2). The value 3 is reserved and
+       is handled as ``SYSTEM``.
+   * - ``tag``
+     - 8
+     - returned unchanged in the response. The block does not interpret it,
+       so the CU may reuse a tag only when it can tell the responses apart.
+
+A load or store with an all-zero mask is legal and gets a normal response.
+``order`` and ``scope`` are ignored for plain loads and stores.
+
+Atomic opcodes
+~~~~~~~~~~~~~~
+
+Every atomic acts on one naturally aligned 4- or 8-byte little-endian word
+``M`` at ``addr`` and returns the old value of ``M``, zero-extended to 64
+bits for a 4-byte atomic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``amo``
+     - Name
+     - New value of M
+   * - 0
+     - ``LOAD``
+     - unchanged
+   * - 1
+     - ``STORE``
+     - operand
+   * - 2
+     - ``ADD``
+     - M + operand, wrapping at the word size
+   * - 3
+     - ``SMIN``
+     - signed minimum of M and operand
+   * - 4
+     - ``SMAX``
+     - signed maximum
+   * - 5
+     - ``UMIN``
+     - unsigned minimum
+   * - 6
+     - ``UMAX``
+     - unsigned maximum
+   * - 7
+     - ``XCHG``
+     - operand
+   * - 8
+     - ``CAS``
+     - operand if M equals compare, else unchanged
+
+An opcode above 8, or an address that is not a multiple of the size, is an
+error. The response carries ``err`` set and data zero, memory is unchanged,
+and ``ERR_STATUS`` records an atomic error.
+
+CU response
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 8
+     - the request's tag
+   * - ``data``
+     - 512
+     - loads: the line, of which the masked bytes are defined. Atomics: the
+       old value in ``data[63:0]``. Stores and fences: zero.
+   * - ``err``
+     - 1
+     - the access failed, see Errors
+
+Every request gets exactly one response. Responses come back in any order.
+The response port has no ready, so the CU must take a response in the cycle
+it is valid. There is at most one response per cycle on each port.
+
+The CU contract
+---------------
+
+The L1 relies on rules that the CU's wait counters already give. A CU runs
+any number of wavefronts, and each wavefront is a thread of requests.
+
+* A wavefront issues a release (a release or acq_rel atomic, or a release or
+  acq_rel fence) only after every earlier request of that wavefront has its
+  response.
+* A wavefront issues nothing after an acquire (an acquire or acq_rel atomic,
+  or an acquire or acq_rel fence) until the acquire has its response.
+* Synchronization variables are accessed only with atomics. A plain access
+  and an atomic to the same bytes without ordering between them race, and
+  the outcome is free.
+* The request holds its fields while ``cu_req_valid_i`` is high and
+  ``cu_req_ready_o`` is low.
+
+Between those points a wavefront may have many loads, stores and atomics
+outstanding, and the block may complete them in any order.
+
+What each access does
+---------------------
+
+A plain load returns the line from the L1 or, on a miss, from the L2. A plain
+store is answered once it is in the L1 and the WCB, where every wavefront of
+the CU sees it. Stores are written through to the L2 when the WCB drains. An
+atomic is performed at the L2 and answered after its ordering work is done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - wg
+     - agent
+     - system
+   * - release atomic
+     - sent at once, and the L2 records a pending wg release
+     - the L1 drains its WCB and waits for every write acknowledgment, then
+       sends the access
+     - as agent, then every bank writes back its dirty lines and the memory
+       ports drain before the access, which is then written through
+   * - acquire atomic
+     - performed at the L2, which decides on promotion. The L1 invalidates
+       when the response says so
+     - as wg, and the L1 always invalidates
+     - as agent, but the access reads its line from memory, and afterwards
+       every bank writes back and invalidates all lines
+   * - release fence
+     - as agent
+     - drain the WCB and wait for the acknowledgments
+     - as agent, plus the all-bank write-back and drain
+   * - acquire fence
+     - sent to every bank. Each bank answers once every other CU with a
+       pending wg release there has drained. Then the L1 invalidates
+     - as wg
+     - as agent, plus the all-bank write-back and invalidate
+
+An acq_rel atomic or fence does both halves. A relaxed atomic is performed at
+the L2 with no ordering work, and a relaxed fence is answered with no effect.
+System-scope atomics are atomic at the L2 and not against other masters on
+the AXI side, because AXI4 has no atomic transaction. The L2 is the point of
+coherence for agent scope and memory is the point of coherence for system
+scope.
+
+Promotion
+~~~~~~~~~
+
+When an acquire from CU X reads a value released at wg scope by CU Y, the L2
+promotes the synchronization: Y's WCB is drained, X's L1 is invalidated, and
+only then does X's acquire complete. The same holds for an acquire fence that
+follows a relaxed atomic read of such a value. Software sees only the result:
+a cross-CU wg release and acquire synchronize as if both had agent scope.
+
+Memory model
+------------
+
+The reference model decides correctness with a happens-before relation.
+
+* Program order: within one wavefront, a request issued after another
+  request's response is ordered after it.
+* Synchronization: a release (a release or acq_rel atomic, or a relaxed
+  atomic write after a release fence in the same wavefront) synchronizes
+  with an acquire (an acquire or acq_rel atomic, or a relaxed atomic read
+  before an acquire fence in the same wavefront) that reads its value or a
+  later value in its release sequence. The release sequence of a write is the
+  write and every later atomic read-modify-write of the same word in the
+  word's total order. Every scope synchronizes, whether the two CUs are the
+  same or not.
+* Same-CU visibility: a load from any wavefront of CU C that is issued after
+  a store from CU C has its response is ordered after that store, because the
+  store is in the L1 and the WCB.
+* Happens-before is the transitive closure of these.
+
+The three rules that every run must keep:
+
+1. No load returns a value older than a write that happens before it. For
+   each byte, a load may return the value of any write to that byte (or the
+   initial memory contents) that was issued before the load's response,
+   unless another write to that byte is ordered between that write and the
+   load by happens-before.
+2. Atomics to one word are totally ordered and none is lost. Each atomic
+   returns the value left by the atomic just before it in that order.
+3. Every request gets exactly one response.
+
+A plain store is also visible to other CUs without any synchronization in
+the end. A WCB line older than the age limit (``WCB_CTRL``) is drained, so an
+atomic spin on a flag written with a plain store finishes.
+
+Ordering where requests meet
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - loads and stores of one CU to one line, issued after each other's
+       responses
+     - in issue order
+   * - loads and stores of one CU to one line, both outstanding at once
+     - free. The CU must wait for a response to get an order.
+   * - store and then atomic from one CU to one word (store answered first)
+     - the atomic sees the store
+   * - atomic and then load from one CU to one word (atomic answered first)
+     - the load sees the atomic's result or a newer value
+   * - plain stores from two CUs to one byte without synchronization
+     - free. One of the values remains.
+   * - plain store and atomic to one byte without synchronization
+     - free
+   * - atomics to one word from any CUs
+     - one total order, see rule 2
+   * - responses of one CU
+     - any order, matched by tag
+   * - reads and write-backs of one line on an AXI port
+     - a read is not issued while a write-back of that line is waiting for
+       its B response
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Response
+     - Status
+   * - misaligned atomic or unknown opcode
+     - ``err`` set, no change to memory
+     - ``ERR_STATUS.ATOMIC``, with CU, bank and address
+   * - AXI read with SLVERR or DECERR
+     - loads and atomics that need the line get ``err`` set. Writes that were
+       waiting for the line are still performed and acknowledged
+     - ``ERR_STATUS.AXI_RD``, with port and address
+   * - AXI write with SLVERR or DECERR
+     - none, because the write was already acknowledged
+     - ``ERR_STATUS.AXI_WR``, with port and address
+
+A line whose fill failed is not installed, so a later access retries the
+memory read.
+
+AXI4 memory ports
+-----------------
+
+Port ``p`` serves banks ``2p`` and ``2p+1`` (bank 0 alone with one bank). The
+bank of a line is ``addr[6 +: log2(num_banks)]``. Every transfer is a full
+line as an INCR burst of two 256-bit beats (``AxLEN`` 1, ``AxSIZE`` 5) at the
+line address. The first beat carries bytes 0 to 31. ``ARID`` is
+``{bank within port, MSHR}`` (7 bits), so reads may complete out of order and
+their beats may interleave by ID. Write-backs use ``AWID`` ``{bank within
+port, 6'd0}`` and carry the line's dirty-byte mask in ``WSTRB``, which may be
+partial or zero in either beat. ``AxLOCK``, ``AxQOS`` and ``AxPROT`` are zero
+and ``AxCACHE`` is ``4'b0011``. The port accepts ``BRESP`` and ``RRESP``
+codes of OKAY, SLVERR and DECERR and never sends exclusive accesses.
+
+APB4 control port
+-----------------
+
+The APB4 slave has a 12-bit address, 32-bit data and no wait states.
+``PSTRB`` selects the bytes a write changes. A write with ``PPROT[0]`` low
+(unprivileged) is refused with ``PSLVERR`` and changes nothing, and a read is
+allowed at any ``PPROT``. An unmapped offset answers ``PSLVERR``, reads zero
+and changes nothing. The C header ``sw/rz_scc_regs.h`` gives the same map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x525A5343
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - ``BUILD0``
+     - RO
+     - from ``Cfg``
+     - [7:0] num_cu, [15:8] num_banks, [23:16] sync_slots, [31:24] xbar_depth
+   * - 0x00C
+     - ``BUILD1``
+     - RO
+     - from ``Cfg``
+     - [15:0] det_entries, [23:16] wbq_depth, [31:24] addr_w
+   * - 0x010
+     - ``WCB_CTRL``
+     - RW
+     - 0x0400000C
+     - [4:0] high-water mark in lines. The WCB drains while it holds more
+       lines than this. Values above 16 act as 16. [31:16] age limit in
+       cycles. A line older than this drains. Zero disables the age drain.
+   * - 0x020
+     - ``ERR_STATUS``
+     - RW1C, RO
+     - 0
+     - [0] ``AXI_RD``, [1] ``AXI_WR``, [2] ``ATOMIC``, [3] ``MULTI`` (a
+       further error after the first), all write-one-to-clear. Read-only
+       capture of the first error: [10:8] port, [18:16] bank, [27:24] CU
+   * - 0x024
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - address of the first error, bits [31:0]
+   * - 0x028
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [7:0] address of the first error, bits [39:32]
+   * - 0x02C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [0] ``AXI_RD``, [1] ``AXI_WR``, [2] ``ATOMIC``
+
+The first error is captured when ``ERR_STATUS[2:0]`` is zero. Later errors
+set their own bit and ``MULTI`` and leave the capture alone. When several
+errors arrive in one cycle, AXI read errors win over AXI write errors, which
+win over atomic errors, and a lower port or bank index wins within a kind.
+``irq_o`` is high while ``ERR_STATUS[2:0] & IRQ_ENABLE[2:0]`` is not zero.
+
+Offsets 0x014 (maintenance command) and 0x030 to 0x03C (event counters) are
+reserved for the maintenance and event-counter registers and answer
+``PSLVERR`` in this version.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, which is one clock domain. It asserts
+asynchronously and is released inside the block through a two-stage
+synchronizer. While the block is in reset, every valid and ready output is
+low, so no port accepts or starts a transfer.
+
+Counting the first rising edge of ``clk_i`` at which ``rst_ni`` is high as
+edge 1, the internal reset releases at edge 2 and every port may raise its
+ready after edge 3. The first transfer on a CU request port, an AXI response
+channel or the APB port can complete at edge 4. AXI request channels start
+only when traffic needs them.
+
+A reset in mid-traffic abandons every outstanding request without a
+response, loses the contents of the L1s, the WCBs and dirty L2 lines, and
+abandons outstanding AXI transactions. The CUs and the memory system behind
+the AXI ports must be reset with the block. Register values return to their
+reset values.

@@ -1,0 +1,1 @@
+rtl/ctrl/rz_ctrl.sv

@@ -1,0 +1,1 @@
+rtl/l1/rz_l1.sv

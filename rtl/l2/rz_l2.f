@@ -1,0 +1,1 @@
+rtl/l2/rz_l2_bank.sv

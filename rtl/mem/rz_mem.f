@@ -1,0 +1,1 @@
+rtl/mem/rz_mem_port.sv

@@ -1,0 +1,1 @@
+rtl/xbar/rz_xbar.sv

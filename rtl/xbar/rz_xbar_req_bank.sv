@@ -1,0 +1,242 @@
+// Request side of one bank: a crosspoint FIFO and a reserved slot per CU,
+// feeding one offer register. Reserved heads win over normal heads, and each
+// class goes round-robin over the CUs. A head stays in its FIFO until the bank
+// commits it, and its (CU, lane) is skipped while it is offered or in the bank.
+module rz_xbar_req_bank
+  import rz_pkg::*;
+#(
+    parameter type xreq_t = rz_xreq_t,
+    parameter int unsigned NumCu = 16,
+    parameter int unsigned Depth = 2,
+    localparam int unsigned LevelW = $clog2(Depth + 1),
+    localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+
+    // Pushes from the CUs
+    input  logic [NumCu-1:0]  push_normal_i,
+    input  logic [NumCu-1:0]  push_reserved_i,
+    input  xreq_t             push_flit_i        [NumCu],
+
+    // Offer to the bank
+    output logic              req_valid_o,
+    input  logic              req_ready_i,
+    output xreq_t             req_o,
+    output rz_lane_e          req_lane_o,
+
+    // Outcome from the bank
+    input  logic              done_valid_i,
+    input  logic [CuIdW-1:0]  done_cu_i,
+    input  rz_lane_e          done_lane_i,
+    input  logic              done_retry_i,
+
+    // Commits, one credit each
+    output logic [NumCu-1:0]  commit_normal_o,
+    output logic [NumCu-1:0]  commit_reserved_o,
+
+    // Buffer fill levels
+    output logic [LevelW-1:0] level_normal_o     [NumCu],
+    output logic              level_reserved_o   [NumCu]
+);
+
+  localparam int unsigned FlitW = $bits(xreq_t);
+
+  // Crosspoint buffers
+  logic [NumCu-1:0] head_normal_valid;
+  logic [NumCu-1:0] head_reserved_valid;
+  logic [NumCu-1:0] push_normal_ready;
+  logic [NumCu-1:0] push_reserved_ready;
+  xreq_t            head_normal   [NumCu];
+  xreq_t            head_reserved [NumCu];
+
+  for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
+    rz_fifo #(
+        .data_t(xreq_t),
+        .Depth (Depth)
+    ) u_normal (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push_normal_i[cu]),
+        .push_ready_o(push_normal_ready[cu]),
+        .push_data_i (push_flit_i[cu]),
+        .pop_valid_o (head_normal_valid[cu]),
+        .pop_ready_i (commit_normal_o[cu]),
+        .pop_data_o  (head_normal[cu]),
+        .count_o     (level_normal_o[cu])
+    );
+
+    rz_fifo #(
+        .data_t(xreq_t),
+        .Depth (1)
+    ) u_reserved (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push_reserved_i[cu]),
+        .push_ready_o(push_reserved_ready[cu]),
+        .push_data_i (push_flit_i[cu]),
+        .pop_valid_o (head_reserved_valid[cu]),
+        .pop_ready_i (commit_reserved_o[cu]),
+        .pop_data_o  (head_reserved[cu]),
+        .count_o     (level_reserved_o[cu])
+    );
+  end
+
+  // Outcome decode
+  logic [NumCu-1:0] done_normal;
+  logic [NumCu-1:0] done_reserved;
+
+  always_comb begin
+    done_normal   = '0;
+    done_reserved = '0;
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      if (done_valid_i && (done_cu_i == CuIdW'(cu))) begin
+        done_normal[cu]   = (done_lane_i == RZ_LANE_NORMAL);
+        done_reserved[cu] = (done_lane_i == RZ_LANE_RESERVED);
+      end
+    end
+  end
+
+  assign commit_normal_o   = done_retry_i ? '0 : done_normal;
+  assign commit_reserved_o = done_retry_i ? '0 : done_reserved;
+
+  // Arbitration
+  logic [NumCu-1:0] busy_normal_q;
+  logic [NumCu-1:0] busy_reserved_q;
+  logic [NumCu-1:0] eligible_normal;
+  logic [NumCu-1:0] eligible_reserved;
+  logic [NumCu-1:0] grant_normal;
+  logic [NumCu-1:0] grant_reserved;
+  logic [CuW-1:0]   grant_normal_idx;
+  logic [CuW-1:0]   grant_reserved_idx;
+  logic             any_normal;
+  logic             any_reserved;
+  logic             offer_free;
+  logic             load;
+  logic             load_reserved;
+  logic             load_normal;
+
+  assign eligible_normal   = head_normal_valid & ~busy_normal_q;
+  assign eligible_reserved = head_reserved_valid & ~busy_reserved_q;
+
+  assign offer_free    = !req_valid_o || req_ready_i;
+  assign load          = offer_free && (any_normal || any_reserved);
+  assign load_reserved = offer_free && any_reserved;
+  assign load_normal   = offer_free && any_normal && !any_reserved;
+
+  rz_rr_arb #(
+      .N(NumCu)
+  ) u_arb_reserved (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (eligible_reserved),
+      .advance_i    (load_reserved),
+      .grant_o      (grant_reserved),
+      .grant_idx_o  (grant_reserved_idx),
+      .grant_valid_o(any_reserved)
+  );
+
+  rz_rr_arb #(
+      .N(NumCu)
+  ) u_arb_normal (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (eligible_normal),
+      .advance_i    (load_normal),
+      .grant_o      (grant_normal),
+      .grant_idx_o  (grant_normal_idx),
+      .grant_valid_o(any_normal)
+  );
+
+  // Head select, one-hot over both lanes
+  logic [FlitW-1:0] selected_bits;
+  xreq_t            selected;
+
+  always_comb begin
+    selected_bits = '0;
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      selected_bits |= {FlitW{grant_reserved[cu]}} & head_reserved[cu];
+      selected_bits |= {FlitW{grant_normal[cu] && !any_reserved}} & head_normal[cu];
+    end
+    selected    = xreq_t'(selected_bits);
+    selected.cu = CuIdW'(any_reserved ? grant_reserved_idx : grant_normal_idx);
+  end
+
+  // Busy marks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_normal_q   <= '0;
+      busy_reserved_q <= '0;
+    end else begin
+      busy_normal_q   <= (busy_normal_q | (grant_normal & {NumCu{load_normal}})) & ~done_normal;
+      busy_reserved_q <= (busy_reserved_q | (grant_reserved & {NumCu{load_reserved}})) & ~done_reserved;
+    end
+  end
+
+  // Offer register
+  logic     offer_valid_q;
+  rz_lane_e offer_lane_q;
+  xreq_t    offer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= 1'b0;
+      offer_lane_q  <= RZ_LANE_NORMAL;
+    end else if (offer_free) begin
+      offer_valid_q <= load;
+      offer_lane_q  <= any_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) offer_q <= selected;
+  end
+
+  assign req_valid_o = offer_valid_q;
+  assign req_o       = offer_q;
+  assign req_lane_o  = offer_lane_q;
+
+`ifndef SYNTHESIS
+  logic [NumCu-1:0] offered_normal;
+  logic [NumCu-1:0] offered_reserved;
+
+  always_comb begin
+    offered_normal   = '0;
+    offered_reserved = '0;
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      if (offer_valid_q && (offer_q.cu == CuIdW'(cu))) begin
+        offered_normal[cu]   = (offer_lane_q == RZ_LANE_NORMAL);
+        offered_reserved[cu] = (offer_lane_q == RZ_LANE_RESERVED);
+      end
+    end
+  end
+
+  push_normal_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (push_normal_i & ~push_normal_ready) == '0);
+  push_reserved_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (push_reserved_i & ~push_reserved_ready) == '0);
+  done_cu_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> (done_cu_i < CuIdW'(NumCu)));
+  done_normal_in_bank_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (done_normal & ~(busy_normal_q & ~offered_normal)) == '0);
+  done_reserved_in_bank_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (done_reserved & ~(busy_reserved_q & ~offered_reserved)) == '0);
+  busy_has_head_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((busy_normal_q & ~head_normal_valid) | (busy_reserved_q & ~head_reserved_valid)) == '0);
+  offer_is_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((offered_normal & ~busy_normal_q) | (offered_reserved & ~busy_reserved_q)) == '0);
+  offer_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o) && $stable(req_lane_o));
+  reserved_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && (eligible_reserved != '0) |-> (grant_reserved != '0) && !load_normal);
+  offer_low_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !req_valid_o);
+`endif
+
+endmodule
