@@ -319,17 +319,22 @@ The reference model decides correctness with a happens-before relation.
 
 * Program order: within one wavefront, a request issued after another
   request's response is ordered after it.
-* Synchronization: a release (a release or acq_rel atomic, or a relaxed
-  atomic write after a release fence in the same wavefront) synchronizes
-  with an acquire (an acquire or acq_rel atomic, or a relaxed atomic read
-  before an acquire fence in the same wavefront) that reads its value or a
-  later value in its release sequence. The release sequence of a write is the
-  write and every later atomic read-modify-write of the same word in the
-  word's total order. Every scope synchronizes, whether the two CUs are the
-  same or not.
-* Same-CU visibility: a load from any wavefront of CU C that is issued after
-  a store from CU C has its response is ordered after that store, because the
-  store is in the L1 and the WCB.
+* Synchronization: a release (a release or acq_rel atomic) synchronizes with
+  an acquire (an acquire or acq_rel atomic) that reads its value or a later
+  value in its release sequence. The release sequence of a write is the
+  write and every later read-modify-write of the same word in the word's
+  total order. An atomic ``STORE`` is not a read-modify-write, so it ends the
+  sequence. Every scope synchronizes, whether the two CUs are the same or
+  not.
+* Fences: a release fence followed in the same wavefront by a relaxed atomic
+  write acts as a release of everything ordered before the fence. Requests
+  between the fence and the write gain nothing from it. A relaxed atomic read
+  followed in the same wavefront by an acquire fence acts as an acquire at the
+  fence.
+* Same-CU visibility: a load or atomic from any wavefront of CU C that is
+  issued after a store or atomic from CU C has its response is ordered after
+  that write, because the write is in the L1 and the WCB or already performed
+  at the L2. This orders the write itself and not what happened before it.
 * Happens-before is the transitive closure of these.
 
 The three rules that every run must keep:

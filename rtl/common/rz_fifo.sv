@@ -56,7 +56,7 @@ module rz_fifo #(
 
 `ifndef SYNTHESIS
   no_overflow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
   push_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_valid_i && !push_ready_o |=> push_valid_i);

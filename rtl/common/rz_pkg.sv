@@ -219,7 +219,10 @@ package rz_pkg;
     logic      r_valid;
   } rz_axi_rsp_t;
 
+  // The RTL only tests for errors, so OKAY has readers in the testbench alone
+  /* verilator lint_off UNUSEDPARAM */
   localparam logic [1:0] AxiRespOkay = 2'b00;
+  /* verilator lint_on UNUSEDPARAM */
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
@@ -242,9 +245,12 @@ package rz_pkg;
   } rz_apb_rsp_t;
 
   // Helpers
+  // Takes the whole configuration so callers need not pick fields
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned rz_num_ports(rz_cfg_t cfg);
     return (cfg.num_banks > 1) ? cfg.num_banks / 2 : 1;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int unsigned rz_clog2(int unsigned value);
     return (value > 1) ? $clog2(value) : 1;

@@ -64,7 +64,11 @@ module rz_scc
   logic [NumBanks-1:0] l1_credit_reserved [NumCu];
   logic [NumCu-1:0]    l1_rsp_valid;
   rz_xrsp_t            l1_rsp           [NumCu];
+  // Flush requests come from the maintenance command, which this version
+  // does not have yet, so the done pulses have no reader.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumCu-1:0]    l1_flush_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCu-1:0]    cu_req_ready;
 
   // Crossbar to bank

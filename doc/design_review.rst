@@ -1,0 +1,208 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and saw only the requirements and the plan. Each finding below comes
+with a concrete failing case. The table keeps the case, its severity, the fix
+that went into the architecture, and the test or run that covers it. A test
+that has not been written yet is marked as open, and the scope-mismatch
+detector, the walk engine and system scope are not built yet, so their rows
+name the rule and the planned test.
+
+Findings of the first review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - CU X has a miss in flight to line A with old data when its promoted
+       acquire invalidates the L1. A load of A after the acquire waits on that
+       miss and returns the old value.
+     - high
+     - A miss entry marked no-install takes no new waiters, so the later load
+       allocates its own entry.
+     - ``dr1_inflight_miss`` (top), ``l1_dr1`` (L1 unit)
+   * - DR2
+     - X loads A (miss in flight), stores to A (WCB only), and a third load
+       waits on the miss, which installs the old line. The store is lost from
+       the L1.
+     - high
+     - A store or atomic to a line with a fill in flight marks the fill
+       no-install.
+     - ``dr2_load_store_load`` (top), ``l1_dr2`` (L1 unit)
+   * - DR3
+     - Two partial writes to one line a cycle apart both read the old line,
+       so the second puts old bytes back. Likewise an atomic then a write, and
+       two write misses that allocate two ways.
+     - high
+     - Same-line bypass or tag-stage interlock in the bank pipeline.
+     - ``dr3_same_line`` (top), bank unit tests ``l2_dr3_*``
+   * - DR4
+     - A wg barrier of release RMWs. The last CU's acquire reads its own RMW,
+       whose release sequence holds other CUs' writes, and gets no
+       invalidate. Also a release fence followed by a relaxed atomic flag
+       store.
+     - high
+     - Detector entries keep a writer mask. Only a hit with writer mask {X}
+       skips the invalidate.
+     - open: needs the detector
+   * - DR5
+     - Invalidate-all clears the detector after draining Y. Y then stores and
+       wg-releases F, and X's acquire of F is not promoted.
+     - high
+     - The detector is never cleared while the block runs.
+     - open: needs the detector and the maintenance command
+   * - DR6
+     - Bank 0's drain of Y has taken its snapshot. Y stores C and releases F2
+       at bank 1, whose command merges into the running drain, so bank 1's
+       drain-done misses C.
+     - high
+     - A command that arrives after the snapshot waits for the next drain.
+     - ``l1_dr6_snapshot`` (L1 unit). Top-level test open: needs the detector
+   * - DR7
+     - Y stores W=0 into its WCB, a relaxed atomic add to W runs at the L2 on
+       the old value, and the WCB line later overwrites the sum.
+     - high
+     - Every atomic drains its line's WCB entry first on the same lane and
+       drops the L1 copy.
+     - ``dr7_store_atomic`` (top), ``l1_dr7`` (L1 unit)
+   * - DR8
+     - A flag written with a plain store stays in the WCB below the high-water
+       mark and the consumer spins for ever.
+     - high
+     - A WCB age limit, 1,024 cycles by default.
+     - ``dr8_plain_flag`` (top, cycle watchdog), ``l1_dr8`` (L1 unit)
+   * - DR9
+     - One reserved credit per bank returns about 8 cycles after its line
+       leaves, so 16 dirty lines in one bank miss the promotion budget.
+     - medium
+     - Drain lines also use the normal lane when it holds only drain traffic.
+     - ``l1_lane_choice`` (L1 unit). Latency measurement open: needs the
+       detector
+   * - DR10
+     - A drain line queued behind the releaser's own load miss to the same
+       line is acknowledged only after the fill, about 230 cycles.
+     - high
+     - A write is acknowledged when it joins a target list.
+     - ``dr10_ack_on_join`` (top, agent-scope drain), ``l2_dr10`` (bank unit)
+   * - DR11
+     - Maskless single-port arrays make every write take two slots, so more
+       than about 18% stores miss the 85% throughput target.
+     - high
+     - Four set-interleaved data sub-banks, a write-retire buffer, line state
+       in flops and no dirty-mask read on a read hit.
+     - ``dr11_throughput`` (top, functional part and a printed figure)
+   * - DR12
+     - With two sync slots, eight unpromoted acquires from one CU finish later
+       than eight relaxed atomics.
+     - medium
+     - ``sync_slots`` defaults to 4. The loaded case is reported as a figure.
+     - ``l1_sync_slots`` (L1 unit, the limit). Latency figure open: needs the
+       detector
+   * - DR13
+     - A write-back queue that holds entries until B allows 0.08 lines per
+       cycle against 0.5 needed.
+     - high
+     - The data entry is freed at the last W beat and the address waits in an
+       outstanding-write table until B.
+     - ``dr13_dirty_readthrough`` (top), ``mem_wb_bandwidth`` (port unit)
+   * - DR14
+     - Y's release store allocates a partial line for flag F, and X's acquire
+       of F misses to memory.
+     - high
+     - Word accesses hit a partial line when their bytes are dirty.
+     - ``dr14_partial_hit`` (top), ``l2_dr14`` (bank unit)
+   * - DR15
+     - A fill returns SLVERR while a drain write waits in its target list, and
+       the acknowledged write is dropped.
+     - high
+     - Writes in the target list are still performed as a partial dirty line.
+       Reads and atomics get the error.
+     - ``axi_read_error`` (top), ``l2_dr15`` (bank unit)
+   * - DR16
+     - At a bank with full MSHRs, Y's load at its crosspoint head loses every
+       freed MSHR to other CUs, and a drain line behind it waits without
+       bound.
+     - high
+     - A refused CU is owed an MSHR and freed MSHRs go round-robin to owed
+       CUs first.
+     - ``l2_mshr_full`` (bank unit). Top-level test open: needs the detector
+   * - DR17
+     - An invalidate walk drops a partial line whose fill is in flight, and
+       the fill then returns memory data without the dirty bytes.
+     - high
+     - The walk revisits a way with an active MSHR after its fill and targets.
+     - open: needs the walk engine
+   * - DR18
+     - Y wg-releases F, X reads F with a relaxed atomic and issues an acquire
+       fence, and nothing drains Y.
+     - high
+     - An acquire fence goes to every bank and waits for every pending CU in
+       each slice.
+     - open: needs the detector
+
+Findings of the second review
+-----------------------------
+
+These cases were found by reading the plan. They are settled in the
+specification and the protocol model, and each one gets a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR19
+     - Flags A and B share one 8-byte detector entry. X's release store to A
+       resets the writer mask to {X}, so X's acquire of B, which reads Y's
+       value, gets no invalidate and X reads stale data.
+     - high
+     - Pending and writer masks are kept per 4-byte half. An 8-byte access
+       uses both halves, and a half that an allocating write did not touch
+       starts with every CU in its writer mask.
+     - protocol model. Top-level test open: needs the detector
+   * - DR20
+     - Relaxed system-scope atomics stay in the L2. A host polling memory never
+       sees a flag stored that way, and a poll loop never sees the host's
+       write.
+     - high
+     - Every system-scope atomic, relaxed ones included, writes back a dirty
+       copy, reads its line from memory and writes its result through before
+       it answers. It needs no all-bank walk.
+     - open: needs system scope
+   * - DR21
+     - W1 on CU Y sends an agent release add after its drain, while W2 on Y
+       stores d and sends a wg release add first. W1's add clears Y's pending
+       bit though no drain covered d.
+     - high
+     - A release never clears a pending bit. Only a completed drain that
+       covers every processed release of that CU does.
+     - protocol model. Top-level test open: needs the detector
+   * - DR22
+     - A store joins the target list of a miss allocated before an invalidate
+       walk and is acknowledged. The miss becomes no-install and the store's
+       bytes are lost with the fill.
+     - high
+     - A no-install MSHR drops only the clean fill bytes and keeps the results
+       of its queued writes and atomics as a partial dirty line, which the
+       walk writes back when it revisits the way.
+     - open: needs the walk engine
+   * - DR23
+     - A counter used only by CU X with wg acq_rel adds allocates with every
+       CU in its writer mask, so every later acquire of X flushes its own L1.
+     - medium
+     - A per-CU seen bit per entry half, set when that CU's flagged response
+       leaves with no other writer since, and cleared by another CU's write.
+       While it is set the invalidate flag is left off.
+     - protocol model. Top-level test open: needs the detector

@@ -1,0 +1,198 @@
+Reference model
+===============
+
+The reference model is a C library (``dv/model/rz_ref.c``) that the
+testbench calls over DPI-C. It sees every request when its handshake
+completes and every response when it is sampled, and it knows nothing about
+the caches. From that stream alone it decides, for each byte a load returns,
+whether the memory model in the interface specification allows that value. It
+also rebuilds the order of the atomics on every word and checks that each
+request gets exactly one response.
+
+Threads and clocks
+------------------
+
+We treat each (CU, wavefront) pair as one thread, so a 16-CU build has at
+most 256 threads. Every call into the model takes a sequence number. A
+request is known by the sequence number of its issue, and it also records the
+sequence number of its response.
+
+Happens-before is kept as vector clocks. A clock holds, for each thread, the
+sequence number up to which that thread's answered requests are in the past,
+plus a short list of single requests that are in the past on their own (a
+release atomic, or a store seen through the same-CU rule, whose own thread
+has earlier requests that are not). Each request stores the clock of its
+issue, which is everything that happens before it.
+
+The edges are the ones in the Memory model section of the interface
+specification:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - How the model applies it
+   * - program order
+     - a request's clock covers every request of its wavefront answered
+       before it was issued
+   * - release and acquire
+     - a release atomic carries its issue clock and itself. An acquire
+       atomic that reads it, or a later value in its release sequence, joins
+       that clock into its wavefront when it is answered
+   * - release fence
+     - a relaxed atomic write issued after the fence's response carries the
+       fence's issue clock and itself
+   * - acquire fence
+     - the clocks found by relaxed atomic reads answered before the fence was
+       issued are joined when the fence is answered
+   * - release sequence
+     - every later read-modify-write on the word passes the clock on. An
+       atomic ``STORE`` starts a new sequence
+   * - same CU
+     - a load or atomic of CU C issued after a store of C was answered has
+       that store and its past in its own past. An answered atomic write of C
+       is in the past of such later requests too, without its own past
+   * - scope
+     - ignored, so a cross-CU wg release and acquire synchronize
+
+Note that the fences are the points that synchronize. Requests issued between
+a release fence and the relaxed write are not covered, and requests issued
+between a relaxed read and the acquire fence gain nothing. This is the
+weaker of the two readings of the fence rule, and it matches what the L1
+does: only the fence drains the WCB or invalidates.
+
+Allowed values of a load
+------------------------
+
+For every byte the model keeps the list of writes to it: plain stores from
+their issue, atomic writes from their issue with the value filled in at their
+response, and the initial contents given with ``rz_ref_mem_init`` (zero
+otherwise). When a load is answered, each masked byte is judged on its own.
+
+A write is ruled out when another write to the same byte happens before the
+load and the first write happens before that other write. The initial value
+is ruled out as soon as any write to the byte happens before the load. Every
+other write in the list may be returned, because it was issued before the
+response. Racing writes are therefore all allowed, and so is an old value
+when no synchronization links the load to the newer write.
+
+For example, cu0 stores 0x11 to byte 0 and then does a release store of 1 to
+a flag. cu1 does an acquire load of the flag and reads 1, then loads byte 0.
+The store of 0x11 is now in the load's past, so the initial 0x00 is ruled out
+and only 0x11 passes. Without the acquire, both values pass.
+
+If the value read can only have come from an atomic that is still in flight,
+the byte is held back and decided when that atomic is answered. An atomic
+reads its word the same way when the word also takes plain stores.
+
+Atomics and their order
+-----------------------
+
+Each naturally aligned word that atomics use gets its own chain. Only the
+answered old values are visible, so the model rebuilds the order from them.
+For every atomic it computes the new value from the old one with the opcode
+semantics of the specification (4-byte words wrap at 32 bits and compare
+signed for ``SMIN`` and ``SMAX``).
+
+An atomic that changes the value is appended once the chain's latest value
+equals its old value. It must not come before an atomic that happens before
+it, and its predecessor must have been issued before its response. Atomics
+answered out of order wait until their predecessor arrives. Atomics that
+read equal values (an A-B-A pattern such as a lock) can be appended in the
+wrong place, so such entries are marked and the order is searched again once
+no atomic on the word is in flight. If no order uses every atomic, an update
+was lost or an old value is wrong, and the model reports the atomics with the
+value they read.
+
+An atomic that leaves the value unchanged (a ``LOAD``, a failing ``CAS``, or
+a ``MIN`` that loses) must read a value that the chain holds after the
+latest atomic that happens before it. While part of the chain is still a
+guess, a value that rule 1 allows against the chain's writes is accepted. The synchronizing clock of an acquire
+is the meet of the clocks of every write it may have read from, so an
+ambiguous read never adds a happens-before edge that may not exist.
+
+At the end, ``rz_ref_word_value`` gives the last value of a word, and
+``rz_ref_check_line`` compares a drained line with the model. Each byte must
+hold a write that no other write to it happens after, and an atomic word must
+hold the end of its chain.
+
+Responses and errors
+--------------------
+
+Requests are matched by CU and tag. A response for a tag with nothing
+outstanding, a second response and a request still outstanding at
+``rz_ref_final`` are rule 3 violations. The data of store and fence
+responses is not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - ``err`` allowed when
+     - Otherwise
+   * - misaligned atomic or opcode above 8
+     - always, and it must be set with data zero
+     - violation, and memory must be unchanged
+   * - load or atomic on a poisoned line
+     - ``rz_ref_poison_line`` was called for the line
+     - violation
+   * - store or fence
+     - never
+     - violation
+
+An atomic answered with ``err`` is taken as not performed.
+
+Testbench use
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``rz_ref_init(num_cu, num_banks)``
+     - clears all state, also after a reset of the block
+   * - ``rz_ref_mem_init(line, data)``
+     - initial contents of one line
+   * - ``rz_ref_poison_line(line)``, ``rz_ref_unpoison_line(line)``
+     - marks a line whose reads may fail
+   * - ``rz_ref_issue(...)``
+     - at each request handshake. Returns the number of testbench errors
+       found (a tag still outstanding, a CU contract broken)
+   * - ``rz_ref_complete(cu, tag, data, err, cycle)``
+     - at each response. Returns the number of violations found
+   * - ``rz_ref_final(cycle)``
+     - missing responses and the last search of every chain
+   * - ``rz_ref_check_line(line, data, cycle)``
+     - final memory contents of one line after the caches are drained
+   * - ``rz_ref_word_value(addr, size64, value)``
+     - last value of an atomic word, returns 0 when it is not known
+   * - ``rz_ref_errors()``, ``rz_ref_rule_errors(kind)``
+     - violation counts (kind 0 err, 1 to 3 the rules, 4 testbench use)
+   * - ``rz_ref_report()``, ``rz_ref_set_print_limit(n)``
+     - summary lines, and how many violations are printed in full
+
+Every violation is printed as one line with the cycle, the rule, the request
+(CU, wavefront, tag, operation, address and the cycles it was issued and
+answered) and the value seen, followed by the allowed values or the chain and
+the writes involved. Violations past the print limit are still counted.
+
+Limits
+------
+
+A write is dropped from a byte's list once it is ruled out for every thread
+and for every load in flight. A thread that has never issued anything may
+read any old value, so a CU that stays idle keeps the lists long. A list
+that grows past 64 writes is cut to 32, and the values cut off are accepted
+from then on for that byte. The report counts these cuts and the bytes accepted unchecked.
+
+A plain store to a word that atomics have already used, or atomics of both
+sizes on the same bytes, turn the word into a mixed word. Its atomics are then judged byte by byte like loads and do not
+synchronize. A chain keeps at most 1,024 entries, and its search for an order
+stops after two million steps, which is reported as a lost update.
+
+The C unit tests in ``dv/model/test`` run with ``make test-model``. Besides
+hand-made histories they replay generated histories from a memory that
+performs each request at one instant, with and without per-CU caches, and
+check that these pass and that a corrupted load, a corrupted atomic and a
+dropped response are caught.

@@ -1,0 +1,1671 @@
+// Rizhao-SCC transaction-level reference model
+#include "rz_ref.h"
+
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+enum { OP_LOAD, OP_STORE, OP_ATOMIC, OP_FENCE };
+enum {
+  AMO_LOAD,
+  AMO_STORE,
+  AMO_ADD,
+  AMO_SMIN,
+  AMO_SMAX,
+  AMO_UMIN,
+  AMO_UMAX,
+  AMO_XCHG,
+  AMO_CAS,
+  AMO_LAST = AMO_CAS
+};
+enum { ORDER_ACQUIRE_BIT = 1, ORDER_RELEASE_BIT = 2 };
+enum { KIND_ERR, KIND_RULE1, KIND_RULE2, KIND_RULE3, KIND_USAGE, NUM_KINDS };
+
+#define MAX_CU 16
+#define WAVEFRONTS 16
+#define MAX_THREADS (MAX_CU * WAVEFRONTS)
+#define NUM_TAGS 256
+#define MAX_EXTRAS 32
+#define LINE_BYTES 64
+#define ADDR_MASK ((1ULL << 40) - 1)
+#define NOT_ANSWERED UINT32_MAX
+
+// History and search bounds
+#define HIST_PRUNE 16
+#define HIST_CAP 64
+#define CHAIN_CAP 1024
+#define HORIZON_REFRESH 2048
+#define SEARCH_BUDGET 2000000
+#define HB_WINDOW 512
+
+// ---------------------------------------------------------------------------
+// Vector clocks
+//
+// A clock names the requests that happen before a point. prefix[t] covers
+// every request of thread t answered at or before that sequence number, and
+// extra[] names single requests on top of that (a release atomic or a store
+// that is known before its own thread's earlier requests are).
+
+typedef struct vclock {
+  uint32_t prefix[MAX_THREADS];
+  uint32_t extra[MAX_EXTRAS];
+  int num_extra;
+} vclock;
+
+typedef struct request request;
+typedef struct word word;
+
+struct request {
+  request* live_prev;
+  request* live_next;
+  int refs;
+
+  uint32_t id;
+  uint32_t resp_seq;
+  int cu, wf, thread, tag, op, amo, size64, order, scope;
+  uint64_t addr, mask, operand, compare;
+  uint8_t data[LINE_BYTES];
+  long long issue_cycle, resp_cycle;
+
+  int done, err, bad_atomic, acquire, release, placed, reported;
+  int writes, changing;
+  uint64_t old_value, new_value;
+  word* word;
+
+  vclock clock;
+  vclock* own_release;
+  vclock* fence_acquire;
+};
+
+typedef struct hist_entry {
+  request* writer;
+  uint8_t value;
+  uint8_t known;
+} hist_entry;
+
+typedef struct byte_hist {
+  hist_entry* entries;
+  int count, capacity;
+  int init_dead;
+  uint8_t* dropped;
+} byte_hist;
+
+typedef struct line {
+  uint64_t addr;
+  uint8_t init[LINE_BYTES];
+  int poisoned;
+  byte_hist bytes[LINE_BYTES];
+  word** words;
+  int num_words, cap_words;
+} line;
+
+typedef struct chain_entry {
+  request* writer;
+  uint64_t value;
+  vclock* relseq;
+  int floating;
+  int uncertain;
+} chain_entry;
+
+struct word {
+  uint64_t addr;
+  int size64, bytes;
+  int mixed, root_known, truncated, issued;
+  chain_entry* entries;
+  int num_entries, cap_entries, tail;
+  request** pending;
+  int num_pending, cap_pending;
+  request** active;
+  int num_active, cap_active;
+};
+
+typedef struct deferred {
+  struct deferred* next;
+  request* reader;
+  uint64_t byte_addr;
+  uint8_t seen;
+  int num;
+  request* candidates[];
+} deferred;
+
+typedef struct map {
+  uint64_t* keys;
+  void** values;
+  size_t capacity, count;
+} map;
+
+typedef struct answered {
+  int valid;
+  long long cycle;
+} answered;
+
+static struct {
+  int num_cu, num_banks, num_threads;
+  uint32_t seq;
+
+  request* outstanding[MAX_CU][NUM_TAGS];
+  answered last_answer[MAX_CU][NUM_TAGS];
+
+  vclock thread_clock[MAX_THREADS];
+  vclock fence_pending[MAX_THREADS];
+  vclock* release_fence[MAX_THREADS];
+  int thread_outstanding[MAX_THREADS];
+  int thread_acquires[MAX_THREADS];
+  vclock store_visible[MAX_CU];
+
+  map lines;
+  map words;
+  deferred* deferred_list;
+  request live;
+
+  vclock horizon;
+  uint32_t horizon_seq;
+  int horizon_valid;
+
+  long requests, responses, loads_checked, bytes_checked, atomics_checked;
+  long deferred_checks, unchecked_bytes, truncations, mixed_words, synchronized;
+  long errors, kind_errors[NUM_KINDS];
+  long printed;
+  int print_limit;
+  int initialized;
+} m;
+
+static struct {
+  request* target;
+  vclock clock;
+  int have;
+} placed_acquire;
+
+// ---------------------------------------------------------------------------
+// Small helpers
+
+static void* xcalloc(size_t count, size_t size) {
+  void* pointer = calloc(count, size);
+  if (!pointer) {
+    fprintf(stderr, "rz_ref: out of memory\n");
+    abort();
+  }
+  return pointer;
+}
+
+static void* xrealloc(void* pointer, size_t size) {
+  void* grown = realloc(pointer, size);
+  if (!grown) {
+    fprintf(stderr, "rz_ref: out of memory\n");
+    abort();
+  }
+  return grown;
+}
+
+#define PUSH(array, count, capacity, item)                                   \
+  do {                                                                       \
+    if ((count) == (capacity)) {                                             \
+      (capacity) = (capacity) ? 2 * (capacity) : 8;                          \
+      (array) = xrealloc((array), (size_t)(capacity) * sizeof(*(array)));    \
+    }                                                                        \
+    (array)[(count)++] = (item);                                             \
+  } while (0)
+
+static uint64_t word_mask(int size64) { return size64 ? ~0ULL : 0xffffffffULL; }
+
+static uint64_t line_of(uint64_t addr) { return addr & ADDR_MASK & ~(uint64_t)(LINE_BYTES - 1); }
+
+static void unpack_line(const svBitVecVal* vec, uint8_t* bytes) {
+  for (int i = 0; i < LINE_BYTES; i++) bytes[i] = vec ? (uint8_t)(vec[i / 4] >> (8 * (i % 4))) : 0;
+}
+
+static uint64_t unpack_mask(const svBitVecVal* vec) {
+  if (!vec) return 0;
+  return (uint64_t)vec[0] | ((uint64_t)vec[1] << 32);
+}
+
+static uint64_t byte_of(uint64_t value, int index) { return (value >> (8 * index)) & 0xff; }
+
+// ---------------------------------------------------------------------------
+// Hash map with 64-bit keys, no deletion
+
+static size_t hash_key(uint64_t key) {
+  key ^= key >> 33;
+  key *= 0xff51afd7ed558ccdULL;
+  key ^= key >> 33;
+  key *= 0xc4ceb9fe1a85ec53ULL;
+  key ^= key >> 33;
+  return (size_t)key;
+}
+
+static void* map_get(const map* table, uint64_t key) {
+  if (!table->capacity) return NULL;
+  size_t slot = hash_key(key) & (table->capacity - 1);
+  while (table->values[slot]) {
+    if (table->keys[slot] == key) return table->values[slot];
+    slot = (slot + 1) & (table->capacity - 1);
+  }
+  return NULL;
+}
+
+static void map_put(map* table, uint64_t key, void* value) {
+  if (2 * (table->count + 1) > table->capacity) {
+    map grown = {0};
+    grown.capacity = table->capacity ? 2 * table->capacity : 64;
+    grown.keys = xcalloc(grown.capacity, sizeof(uint64_t));
+    grown.values = xcalloc(grown.capacity, sizeof(void*));
+    for (size_t i = 0; i < table->capacity; i++)
+      if (table->values[i]) map_put(&grown, table->keys[i], table->values[i]);
+    free(table->keys);
+    free(table->values);
+    *table = grown;
+  }
+  size_t slot = hash_key(key) & (table->capacity - 1);
+  while (table->values[slot]) slot = (slot + 1) & (table->capacity - 1);
+  table->keys[slot] = key;
+  table->values[slot] = value;
+  table->count++;
+}
+
+static void map_free(map* table) {
+  free(table->keys);
+  free(table->values);
+  memset(table, 0, sizeof(*table));
+}
+
+// ---------------------------------------------------------------------------
+// Clock operations
+
+static void vc_add_extra(vclock* clock, uint32_t id) {
+  for (int i = 0; i < clock->num_extra; i++)
+    if (clock->extra[i] == id) return;
+
+  // Dropping the oldest name only shrinks the past, so it can hide a
+  // violation but never invent one.
+  if (clock->num_extra == MAX_EXTRAS) {
+    memmove(clock->extra, clock->extra + 1, (MAX_EXTRAS - 1) * sizeof(uint32_t));
+    clock->num_extra--;
+  }
+  clock->extra[clock->num_extra++] = id;
+}
+
+static void vc_join(vclock* dst, const vclock* src) {
+  for (int t = 0; t < m.num_threads; t++)
+    if (src->prefix[t] > dst->prefix[t]) dst->prefix[t] = src->prefix[t];
+  for (int i = 0; i < src->num_extra; i++) vc_add_extra(dst, src->extra[i]);
+}
+
+static void vc_meet(vclock* dst, const vclock* src) {
+  for (int t = 0; t < m.num_threads; t++)
+    if (src->prefix[t] < dst->prefix[t]) dst->prefix[t] = src->prefix[t];
+  int kept = 0;
+  for (int i = 0; i < dst->num_extra; i++) {
+    int shared = 0;
+    for (int k = 0; k < src->num_extra; k++) shared |= src->extra[k] == dst->extra[i];
+    if (shared) dst->extra[kept++] = dst->extra[i];
+  }
+  dst->num_extra = kept;
+}
+
+static int vc_has(const vclock* clock, const request* r) {
+  if (r->resp_seq <= clock->prefix[r->thread]) return 1;
+  for (int i = 0; i < clock->num_extra; i++)
+    if (clock->extra[i] == r->id) return 1;
+  return 0;
+}
+
+static vclock* vc_copy(const vclock* clock) {
+  vclock* copy = xcalloc(1, sizeof(vclock));
+  *copy = *clock;
+  return copy;
+}
+
+// Meet over the candidate writes an atomic may have read from
+typedef struct meet_state {
+  vclock clock;
+  int any, bottom;
+} meet_state;
+
+static void meet_consider(meet_state* state, const vclock* clock) {
+  if (!clock) state->bottom = 1;
+  if (state->bottom) {
+    state->any = 1;
+    return;
+  }
+  if (!state->any)
+    state->clock = *clock;
+  else
+    vc_meet(&state->clock, clock);
+  state->any = 1;
+}
+
+// ---------------------------------------------------------------------------
+// Requests
+
+static void request_ref(request* r) { r->refs++; }
+
+static void request_unref(request* r) {
+  if (--r->refs > 0) return;
+  r->live_prev->live_next = r->live_next;
+  r->live_next->live_prev = r->live_prev;
+  free(r->own_release);
+  free(r->fence_acquire);
+  free(r);
+}
+
+static request* request_new(void) {
+  request* r = xcalloc(1, sizeof(request));
+  r->refs = 1;
+  r->live_next = m.live.live_next;
+  r->live_prev = &m.live;
+  m.live.live_next->live_prev = r;
+  m.live.live_next = r;
+  return r;
+}
+
+static const char* amo_name(int amo) {
+  static const char* names[] = {"LOAD", "STORE", "ADD", "SMIN", "SMAX", "UMIN", "UMAX", "XCHG", "CAS"};
+  return (amo >= 0 && amo <= AMO_LAST) ? names[amo] : "AMO?";
+}
+
+static const char* order_suffix(int order) {
+  static const char* names[] = {"", ".acq", ".rel", ".acq_rel"};
+  return names[order & 3];
+}
+
+static const char* scope_suffix(int scope) {
+  static const char* names[] = {".wg", ".agent", ".system", ".system"};
+  return names[scope & 3];
+}
+
+static char* describe(const request* r, char* text, size_t size) {
+  if (!r) {
+    snprintf(text, size, "initial memory");
+    return text;
+  }
+  char what[48];
+  switch (r->op) {
+    case OP_LOAD:
+      snprintf(what, sizeof(what), "LOAD line 0x%010llx", (unsigned long long)line_of(r->addr));
+      break;
+    case OP_STORE:
+      snprintf(what, sizeof(what), "STORE line 0x%010llx", (unsigned long long)line_of(r->addr));
+      break;
+    case OP_ATOMIC:
+      snprintf(what, sizeof(what), "%s%d%s%s 0x%010llx", amo_name(r->amo), r->size64 ? 64 : 32,
+               order_suffix(r->order), scope_suffix(r->scope), (unsigned long long)(r->addr & ADDR_MASK));
+      break;
+    default:
+      snprintf(what, sizeof(what), "FENCE%s%s", order_suffix(r->order), scope_suffix(r->scope));
+      break;
+  }
+  if (r->done)
+    snprintf(text, size, "cu%d wf%d tag 0x%02x %s (cycles %lld-%lld)", r->cu, r->wf, r->tag, what,
+             r->issue_cycle, r->resp_cycle);
+  else
+    snprintf(text, size, "cu%d wf%d tag 0x%02x %s (cycle %lld, unanswered)", r->cu, r->wf, r->tag, what,
+             r->issue_cycle);
+  return text;
+}
+
+static int violation(int kind, long long cycle, const char* format, ...) {
+  m.errors++;
+  m.kind_errors[kind]++;
+  if (m.printed < m.print_limit) {
+    static const char* names[] = {"err", "rule 1", "rule 2", "rule 3", "usage"};
+    va_list args;
+    va_start(args, format);
+    printf("rz_ref: cycle %lld: %s: ", cycle, names[kind]);
+    vprintf(format, args);
+    printf("\n");
+    va_end(args);
+  } else if (m.printed == m.print_limit && m.print_limit > 0) {
+    printf("rz_ref: further violations are counted but not printed\n");
+  }
+  m.printed++;
+  fflush(stdout);
+  return 1;
+}
+
+// ---------------------------------------------------------------------------
+// Memory lines and byte histories
+
+static line* line_get(uint64_t addr) {
+  uint64_t base = line_of(addr);
+  line* ln = map_get(&m.lines, base >> 6);
+  if (ln) return ln;
+  ln = xcalloc(1, sizeof(line));
+  ln->addr = base;
+  map_put(&m.lines, base >> 6, ln);
+  return ln;
+}
+
+static void hist_remove(byte_hist* hist, int index) {
+  request_unref(hist->entries[index].writer);
+  memmove(&hist->entries[index], &hist->entries[index + 1],
+          (size_t)(hist->count - index - 1) * sizeof(hist_entry));
+  hist->count--;
+}
+
+static void hist_drop_value(byte_hist* hist, uint8_t value) {
+  if (!hist->dropped) hist->dropped = xcalloc(32, 1);
+  hist->dropped[value / 8] |= (uint8_t)(1u << (value % 8));
+}
+
+static int hist_was_dropped(const byte_hist* hist, uint8_t value) {
+  return hist->dropped && (hist->dropped[value / 8] >> (value % 8)) & 1;
+}
+
+// Meet of every clock that a present or future read can start from. A write
+// that a later write supersedes inside this horizon can never be returned
+// again.
+static const vclock* horizon(void) {
+  if (m.horizon_valid && m.seq - m.horizon_seq < HORIZON_REFRESH) return &m.horizon;
+
+  static vclock reader;
+  int first = 1;
+  for (int t = 0; t < m.num_threads; t++) {
+    reader = m.thread_clock[t];
+    vc_join(&reader, &m.store_visible[t / WAVEFRONTS]);
+    if (first)
+      m.horizon = reader;
+    else
+      vc_meet(&m.horizon, &reader);
+    first = 0;
+  }
+  for (int cu = 0; cu < m.num_cu; cu++)
+    for (int tag = 0; tag < NUM_TAGS; tag++) {
+      request* r = m.outstanding[cu][tag];
+      if (r && (r->op == OP_LOAD || r->op == OP_ATOMIC)) vc_meet(&m.horizon, &r->clock);
+    }
+  m.horizon.num_extra = 0;
+  m.horizon_seq = m.seq;
+  m.horizon_valid = 1;
+  return &m.horizon;
+}
+
+static void prune_byte(line* ln, int index) {
+  byte_hist* hist = &ln->bytes[index];
+  const vclock* limit = horizon();
+  int count = hist->count;
+
+  unsigned char* superseder = xcalloc((size_t)count + 1, 1);
+  unsigned char* dead = xcalloc((size_t)count + 1, 1);
+  int any = 0;
+  for (int j = 0; j < count; j++) {
+    superseder[j] = hist->entries[j].known && vc_has(limit, hist->entries[j].writer);
+    any |= superseder[j];
+  }
+  if (any) hist->init_dead = 1;
+  for (int i = 0; i < count; i++)
+    for (int j = 0; j < count && !dead[i]; j++)
+      if (j != i && superseder[j] && vc_has(&hist->entries[j].writer->clock, hist->entries[i].writer)) dead[i] = 1;
+  for (int i = count - 1; i >= 0; i--)
+    if (dead[i]) hist_remove(hist, i);
+  free(superseder);
+  free(dead);
+
+  // Hard cap. The dropped values stay acceptable, which only loosens the
+  // check for this byte.
+  if (hist->count > HIST_CAP) {
+    m.truncations++;
+    if (!hist->init_dead) {
+      hist_drop_value(hist, ln->init[index]);
+      hist->init_dead = 1;
+    }
+    for (int i = 0; i < hist->count && hist->count > HIST_CAP / 2;) {
+      if (hist->entries[i].known) {
+        hist_drop_value(hist, hist->entries[i].value);
+        hist_remove(hist, i);
+      } else {
+        i++;
+      }
+    }
+  }
+}
+
+static void hist_add(line* ln, int index, request* writer, uint8_t value, int known) {
+  byte_hist* hist = &ln->bytes[index];
+  hist_entry entry = {writer, value, (uint8_t)known};
+  request_ref(writer);
+  PUSH(hist->entries, hist->count, hist->capacity, entry);
+  if (hist->count > HIST_PRUNE) prune_byte(ln, index);
+}
+
+// ---------------------------------------------------------------------------
+// Rule 1: allowed values of one byte
+
+typedef struct byte_verdict {
+  int ok;
+  int num_unresolved;
+  request** unresolved;
+} byte_verdict;
+
+// Scratch space sized by the longest history seen. Atomics in flight are
+// never pruned, so a hot word can hold many entries.
+static struct {
+  unsigned char* flags;
+  request** unresolved;
+  int capacity;
+} scratch;
+
+static void scratch_reserve(int count) {
+  if (count <= scratch.capacity) return;
+  scratch.capacity = 2 * count;
+  scratch.flags = xrealloc(scratch.flags, (size_t)scratch.capacity);
+  scratch.unresolved = xrealloc(scratch.unresolved, (size_t)scratch.capacity * sizeof(request*));
+}
+
+static void judge_byte(const request* reader, line* ln, int index, uint8_t seen, byte_verdict* verdict,
+                       uint8_t* allowed) {
+  byte_hist* hist = &ln->bytes[index];
+  int count = hist->count;
+  int any_past = 0;
+
+  scratch_reserve(count);
+  unsigned char* in_past = scratch.flags;
+  memset(allowed, 0, 256);
+  verdict->ok = 0;
+  verdict->num_unresolved = 0;
+  verdict->unresolved = scratch.unresolved;
+
+  for (int i = 0; i < count; i++) {
+    const hist_entry* entry = &hist->entries[i];
+    in_past[i] = entry->known && entry->writer != reader && vc_has(&reader->clock, entry->writer);
+    any_past |= in_past[i];
+  }
+  if (!hist->init_dead && !any_past) allowed[ln->init[index]] = 1;
+
+  for (int i = 0; i < count; i++) {
+    const hist_entry* entry = &hist->entries[i];
+    if (entry->writer == reader) continue;
+    int superseded = 0;
+    for (int j = 0; j < count && !superseded; j++)
+      superseded = j != i && in_past[j] && vc_has(&hist->entries[j].writer->clock, entry->writer);
+    if (superseded) continue;
+    if (entry->known)
+      allowed[entry->value] = 1;
+    else
+      verdict->unresolved[verdict->num_unresolved++] = entry->writer;
+  }
+
+  if (allowed[seen]) {
+    verdict->ok = 1;
+  } else if (!verdict->num_unresolved && hist_was_dropped(hist, seen)) {
+    verdict->ok = 1;
+    m.unchecked_bytes++;
+  }
+}
+
+static void print_byte_story(const request* reader, line* ln, int index, uint8_t seen, const uint8_t* allowed) {
+  if (m.printed > m.print_limit) return;
+  byte_hist* hist = &ln->bytes[index];
+  char text[160], other[160];
+
+  printf("    allowed:");
+  int shown = 0;
+  for (int v = 0; v < 256 && shown < 12; v++)
+    if (allowed[v]) {
+      printf(" 0x%02x", v);
+      shown++;
+    }
+  printf("%s\n", shown ? "" : " (none known)");
+
+  if (!hist->init_dead && ln->init[index] == seen) printf("    0x%02x is the initial value\n", seen);
+  for (int i = 0; i < hist->count; i++) {
+    const hist_entry* entry = &hist->entries[i];
+    if (!entry->known || entry->value != seen || entry->writer == reader) continue;
+    printf("    0x%02x was written by %s\n", seen, describe(entry->writer, text, sizeof(text)));
+    for (int j = 0; j < hist->count; j++) {
+      const hist_entry* later = &hist->entries[j];
+      if (j != i && later->known && vc_has(&reader->clock, later->writer) &&
+          vc_has(&later->writer->clock, entry->writer)) {
+        printf("      superseded by %s (0x%02x), which happens before the read\n",
+               describe(later->writer, other, sizeof(other)), later->value);
+        break;
+      }
+    }
+  }
+  for (int j = hist->count - 1, listed = 0; j >= 0 && listed < 6; j--) {
+    const hist_entry* entry = &hist->entries[j];
+    if (entry->known && entry->writer != reader && vc_has(&reader->clock, entry->writer) && ++listed)
+      printf("    happens before the read: %s wrote 0x%02x\n", describe(entry->writer, text, sizeof(text)),
+             entry->value);
+  }
+}
+
+static void defer_byte(request* reader, uint64_t byte_addr, uint8_t seen, const byte_verdict* verdict) {
+  deferred* item = xcalloc(1, sizeof(deferred) + (size_t)verdict->num_unresolved * sizeof(request*));
+  item->reader = reader;
+  item->byte_addr = byte_addr;
+  item->seen = seen;
+  item->num = verdict->num_unresolved;
+  request_ref(reader);
+  for (int i = 0; i < item->num; i++) {
+    item->candidates[i] = verdict->unresolved[i];
+    request_ref(item->candidates[i]);
+  }
+  item->next = m.deferred_list;
+  m.deferred_list = item;
+  m.deferred_checks++;
+}
+
+// Checks the selected bytes of one read. Bytes whose value may come from an
+// atomic that is still in flight are held back until that atomic resolves.
+static int check_read(request* reader, line* ln, uint64_t mask, const uint8_t* seen, long long cycle) {
+  static uint8_t allowed[256];
+  byte_verdict verdict;
+  int bad = 0, first_bad = -1;
+
+  for (int i = 0; i < LINE_BYTES; i++) {
+    if (!((mask >> i) & 1)) continue;
+    m.bytes_checked++;
+    judge_byte(reader, ln, i, seen[i], &verdict, allowed);
+    if (verdict.ok) continue;
+    if (verdict.num_unresolved) {
+      defer_byte(reader, ln->addr + (uint64_t)i, seen[i], &verdict);
+      continue;
+    }
+    if (first_bad < 0) first_bad = i;
+    bad++;
+  }
+  if (!bad) return 0;
+
+  char text[160];
+  reader->reported = 1;
+  judge_byte(reader, ln, first_bad, seen[first_bad], &verdict, allowed);
+  violation(KIND_RULE1, cycle, "%s read 0x%02x at byte 0x%010llx, which it may not return (%d bad byte%s)",
+            describe(reader, text, sizeof(text)), seen[first_bad],
+            (unsigned long long)(ln->addr + (uint64_t)first_bad), bad, bad > 1 ? "s" : "");
+  print_byte_story(reader, ln, first_bad, seen[first_bad], allowed);
+  return 1;
+}
+
+// An atomic has answered: its bytes either take their final value or turn
+// out never to have been written. Held-back reads are settled here.
+static int resolve_write(request* writer, long long cycle) {
+  line* ln = line_get(writer->addr);
+  int offset = (int)(writer->addr & (LINE_BYTES - 1));
+  int found = 0;
+
+  for (int k = 0; k < (writer->size64 ? 8 : 4); k++) {
+    byte_hist* hist = &ln->bytes[offset + k];
+    for (int i = 0; i < hist->count; i++) {
+      if (hist->entries[i].writer != writer) continue;
+      if (writer->writes) {
+        hist->entries[i].value = (uint8_t)byte_of(writer->new_value, k);
+        hist->entries[i].known = 1;
+      } else {
+        hist_remove(hist, i);
+      }
+      break;
+    }
+  }
+
+  deferred** link = &m.deferred_list;
+  while (*link) {
+    deferred* item = *link;
+    int slot = -1;
+    for (int i = 0; i < item->num; i++)
+      if (item->candidates[i] == writer) slot = i;
+    if (slot < 0) {
+      link = &item->next;
+      continue;
+    }
+
+    int matched = 0;
+    uint64_t byte_addr = item->byte_addr;
+    if (writer->writes && byte_addr >= writer->addr && byte_addr < writer->addr + (writer->size64 ? 8 : 4))
+      matched = byte_of(writer->new_value, (int)(byte_addr - writer->addr)) == item->seen;
+    request_unref(item->candidates[slot]);
+    item->candidates[slot] = item->candidates[--item->num];
+
+    if (!matched && item->num) {
+      link = &item->next;
+      continue;
+    }
+    if (!matched && !item->reader->reported) {
+      char text[160], other[160];
+      item->reader->reported = 1;
+      found += violation(KIND_RULE1, cycle,
+                         "%s read 0x%02x at byte 0x%010llx, and the last atomic it could have come from, %s, "
+                         "did not write it",
+                         describe(item->reader, text, sizeof(text)), item->seen, (unsigned long long)byte_addr,
+                         describe(writer, other, sizeof(other)));
+    }
+    *link = item->next;
+    for (int i = 0; i < item->num; i++) request_unref(item->candidates[i]);
+    request_unref(item->reader);
+    free(item);
+  }
+  return found;
+}
+
+// ---------------------------------------------------------------------------
+// Atomic words and their order
+//
+// Every word an atomic touches keeps the order of its value-changing writes
+// as a chain. entries[0] is the starting value, entries[tail] the latest.
+// Writes that leave the value unchanged are kept as floating entries, because
+// their position does not matter for values but their release clocks do.
+
+static void word_add_entry(word* w, request* writer, uint64_t value, vclock* relseq, int floating) {
+  chain_entry entry = {writer, value, relseq, floating, 0};
+  if (writer) request_ref(writer);
+  PUSH(w->entries, w->num_entries, w->cap_entries, entry);
+  if (!floating) w->tail = w->num_entries - 1;
+}
+
+static int words_overlap(uint64_t a, int a_bytes, uint64_t b, int b_bytes) {
+  return a < b + (uint64_t)b_bytes && b < a + (uint64_t)a_bytes;
+}
+
+static void word_mark_mixed(word* w) {
+  if (!w->mixed) m.mixed_words++;
+  w->mixed = 1;
+}
+
+static word* word_get(uint64_t addr, int size64) {
+  uint64_t key = (addr << 1) | (uint64_t)(size64 & 1);
+  word* w = map_get(&m.words, key);
+  if (w) return w;
+
+  w = xcalloc(1, sizeof(word));
+  w->addr = addr;
+  w->size64 = size64;
+  w->bytes = size64 ? 8 : 4;
+  map_put(&m.words, key, w);
+
+  // Starting value
+  line* ln = line_get(addr);
+  int offset = (int)(addr & (LINE_BYTES - 1));
+  uint64_t value = 0;
+  int plain_writes = 0;
+  for (int k = 0; k < w->bytes; k++) {
+    value |= (uint64_t)ln->init[offset + k] << (8 * k);
+    plain_writes |= ln->bytes[offset + k].count > 0 || ln->bytes[offset + k].init_dead;
+  }
+  w->root_known = !plain_writes;
+  word_add_entry(w, NULL, value, NULL, 0);
+
+  // Atomics of two sizes on the same bytes cannot share one chain
+  for (int i = 0; i < ln->num_words; i++)
+    if (words_overlap(ln->words[i]->addr, ln->words[i]->bytes, addr, w->bytes)) {
+      word_mark_mixed(ln->words[i]);
+      word_mark_mixed(w);
+    }
+  PUSH(ln->words, ln->num_words, ln->cap_words, w);
+  return w;
+}
+
+static void list_remove(request** list, int* count, request* r) {
+  for (int i = 0; i < *count; i++)
+    if (list[i] == r) {
+      memmove(&list[i], &list[i + 1], (size_t)(*count - i - 1) * sizeof(request*));
+      (*count)--;
+      return;
+    }
+}
+
+static uint64_t amo_apply(int amo, int size64, uint64_t old, uint64_t operand, uint64_t compare, int* writes) {
+  uint64_t mask = word_mask(size64);
+  int64_t signed_old = size64 ? (int64_t)old : (int64_t)(int32_t)(uint32_t)old;
+  int64_t signed_operand = size64 ? (int64_t)operand : (int64_t)(int32_t)(uint32_t)operand;
+  old &= mask;
+  operand &= mask;
+  compare &= mask;
+  *writes = 1;
+  switch (amo) {
+    case AMO_LOAD:
+      *writes = 0;
+      return old;
+    case AMO_STORE:
+    case AMO_XCHG:
+      return operand;
+    case AMO_ADD:
+      return (old + operand) & mask;
+    case AMO_SMIN:
+      return signed_operand < signed_old ? operand : old;
+    case AMO_SMAX:
+      return signed_operand > signed_old ? operand : old;
+    case AMO_UMIN:
+      return operand < old ? operand : old;
+    case AMO_UMAX:
+      return operand > old ? operand : old;
+    case AMO_CAS:
+      *writes = old == compare;
+      return *writes ? operand : old;
+    default:
+      *writes = 0;
+      return old;
+  }
+}
+
+// An atomic still in flight whose result could be this value
+static int may_produce(const request* r, uint64_t value) {
+  switch (r->amo) {
+    case AMO_LOAD:
+      return 0;
+    case AMO_STORE:
+    case AMO_XCHG:
+    case AMO_CAS:
+      return (r->operand & word_mask(r->size64)) == value;
+    default:
+      return 1;
+  }
+}
+
+static int continues_release_sequence(const request* r) { return r->writes && r->amo != AMO_STORE; }
+
+// Writes that this atomic may have read from, other than chain entries
+static void meet_in_flight(const word* w, const request* reader, uint64_t value, meet_state* state) {
+  for (int i = 0; i < w->num_pending; i++)
+    if (w->pending[i] != reader && w->pending[i]->new_value == value) meet_consider(state, w->pending[i]->own_release);
+  for (int i = 0; i < w->num_active; i++)
+    if (w->active[i] != reader && may_produce(w->active[i], value)) meet_consider(state, w->active[i]->own_release);
+}
+
+// Entries after this index were appended while another atomic could have
+// produced the same old value, so their order is still a guess
+static int unsettled_from(const word* w) {
+  for (int i = 1; i <= w->tail; i++)
+    if (w->entries[i].uncertain && !w->entries[i].floating) return i - 1;
+  return w->tail;
+}
+
+// Every chain entry from the latest one that happens before the reader up to
+// the end may still be read (an atomic may not read past a write of its word
+// that happens before it). The floor is only trusted in the settled part.
+static void meet_chain(const word* w, const request* reader, uint64_t value, meet_state* state) {
+  int floor_found = 0;
+  int settled = unsettled_from(w);
+  for (int i = w->num_entries - 1; i >= 0; i--) {
+    const chain_entry* entry = &w->entries[i];
+    int root = entry->writer == NULL;
+    if ((root && !w->root_known) || entry->value == value) meet_consider(state, entry->relseq);
+    if (i <= settled && !entry->floating && (root || vc_has(&reader->clock, entry->writer))) {
+      floor_found = 1;
+      break;
+    }
+  }
+  if (!floor_found && w->truncated) meet_consider(state, NULL);
+}
+
+// The floor above trusts the chain order, which is only a guess while
+// atomics with equal values (A-B-A) answer out of order. Before a read is
+// called wrong we also try the plain rule: an entry is out only when a write
+// that happens before the reader happens after it.
+static void meet_chain_loose(const word* w, const request* reader, uint64_t value, meet_state* state) {
+  int first = w->num_entries > HB_WINDOW ? w->num_entries - HB_WINDOW : 0;
+  int any_past = 0;
+  for (int j = first; j < w->num_entries; j++)
+    any_past |= w->entries[j].writer && vc_has(&reader->clock, w->entries[j].writer);
+
+  for (int i = w->num_entries - 1; i >= first; i--) {
+    const chain_entry* entry = &w->entries[i];
+    if (!entry->writer) {
+      if (!any_past && (!w->root_known || entry->value == value)) meet_consider(state, entry->relseq);
+      continue;
+    }
+    if (entry->value != value) continue;
+    int superseded = 0;
+    if (vc_has(&reader->clock, entry->writer))
+      for (int j = first; j < w->num_entries && !superseded; j++) {
+        const request* later = w->entries[j].writer;
+        superseded = j != i && later && vc_has(&reader->clock, later) && vc_has(&later->clock, entry->writer);
+      }
+    if (!superseded) meet_consider(state, entry->relseq);
+  }
+}
+
+static void print_chain(const word* w, const request* reader) {
+  if (m.printed > m.print_limit) return;
+  char text[160];
+  int shown = 0;
+  for (int i = w->num_entries - 1; i >= 0 && shown < 12; i--, shown++) {
+    const chain_entry* entry = &w->entries[i];
+    int floor = !entry->floating && (!entry->writer || vc_has(&reader->clock, entry->writer));
+    printf("    %s0x%llx from %s%s\n", entry->floating ? "(unordered) " : "", (unsigned long long)entry->value,
+           describe(entry->writer, text, sizeof(text)), floor ? ", happens before the atomic" : "");
+    if (floor) break;
+  }
+  for (int i = 0; i < w->num_pending; i++)
+    if (w->pending[i] != reader)
+      printf("    not yet ordered: %s read 0x%llx, wrote 0x%llx\n", describe(w->pending[i], text, sizeof(text)),
+             (unsigned long long)w->pending[i]->old_value, (unsigned long long)w->pending[i]->new_value);
+}
+
+static int tail_matches(const word* w, uint64_t value) {
+  const chain_entry* tail = &w->entries[w->tail];
+  return (tail->writer == NULL && !w->root_known) || tail->value == value;
+}
+
+// A write may not go before anything in flight on this word that happens
+// before it
+static int blocked(const word* w, const request* r) {
+  for (int i = 0; i < w->num_pending; i++)
+    if (w->pending[i] != r && vc_has(&r->clock, w->pending[i])) return 1;
+  for (int i = 0; i < w->num_active; i++)
+    if (w->active[i] != r && w->active[i]->amo != AMO_LOAD && vc_has(&r->clock, w->active[i])) return 1;
+  return 0;
+}
+
+static vclock* make_relseq(const request* r, const meet_state* predecessor) {
+  int inherit = continues_release_sequence(r) && predecessor->any && !predecessor->bottom;
+  if (!r->own_release && !inherit) return NULL;
+  vclock* relseq = vc_copy(inherit ? &predecessor->clock : r->own_release);
+  if (inherit && r->own_release) vc_join(relseq, r->own_release);
+  return relseq;
+}
+
+static void append_tail(word* w, request* r) {
+  meet_state predecessor = {.any = 0};
+  meet_state rivals = {.any = 0};
+  meet_consider(&predecessor, w->entries[w->tail].relseq);
+  for (int i = unsettled_from(w); i < w->num_entries; i++)
+    if (i != w->tail && w->entries[i].value == r->old_value) {
+      meet_consider(&predecessor, w->entries[i].relseq);
+      rivals.any = 1;
+    }
+  meet_in_flight(w, r, r->old_value, &predecessor);
+  meet_in_flight(w, r, r->old_value, &rivals);
+
+  if (w->entries[w->tail].writer == NULL && !w->root_known) {
+    w->entries[w->tail].value = r->old_value;
+    w->root_known = 1;
+  }
+  word_add_entry(w, r, r->new_value, make_relseq(r, &predecessor), 0);
+  w->entries[w->tail].uncertain = rivals.any;
+  r->placed = 1;
+
+  if (placed_acquire.target == r) {
+    placed_acquire.have = predecessor.any && !predecessor.bottom;
+    if (placed_acquire.have) placed_acquire.clock = predecessor.clock;
+  }
+}
+
+static void drain(word* w) {
+  for (;;) {
+    request* best = NULL;
+    for (int i = 0; i < w->num_pending && !best; i++) {
+      request* p = w->pending[i];
+      const request* previous = w->entries[w->tail].writer;
+      if (!tail_matches(w, p->old_value)) continue;
+      if (previous && previous->id > p->resp_seq) continue;
+      if (blocked(w, p)) continue;
+      best = p;
+    }
+    if (!best) return;
+    list_remove(w->pending, &w->num_pending, best);
+    append_tail(w, best);
+    request_unref(best);
+  }
+}
+
+// Search for an order of the unsettled part of the chain
+typedef struct search {
+  request** items;
+  int* used;
+  int* order;
+  int count;
+  long budget;
+} search;
+
+static int search_step(search* s, int depth, uint64_t value, int wildcard, const request* previous) {
+  if (depth == s->count) return 1;
+  if (--s->budget < 0) return 0;
+  for (int i = 0; i < s->count; i++) {
+    request* x = s->items[i];
+    if (s->used[i] || (!wildcard && x->old_value != value)) continue;
+    if (previous && previous->id > x->resp_seq) continue;
+    int before = 0;
+    for (int k = 0; k < s->count && !before; k++)
+      before = k != i && !s->used[k] && vc_has(&x->clock, s->items[k]);
+    if (before) continue;
+    s->used[i] = 1;
+    s->order[depth] = i;
+    if (search_step(s, depth + 1, x->new_value, 0, x)) return 1;
+    s->used[i] = 0;
+    if (s->budget < 0) return 0;
+  }
+  return 0;
+}
+
+static void report_lost(word* w, request** items, int count, int out_of_budget, long long cycle) {
+  char text[160];
+  violation(KIND_RULE2, cycle,
+            "atomics on %d-byte word 0x%010llx cannot be put in one order from value 0x%llx%s "
+            "(an update was lost or an old value is wrong)",
+            w->bytes, (unsigned long long)w->addr, (unsigned long long)w->entries[w->tail].value,
+            out_of_budget ? " within the search limit" : "");
+  if (m.printed > m.print_limit) return;
+  if (w->entries[w->tail].writer)
+    printf("    latest: %s wrote 0x%llx\n", describe(w->entries[w->tail].writer, text, sizeof(text)),
+           (unsigned long long)w->entries[w->tail].value);
+  for (int i = 0; i < count && i < 12; i++) {
+    int shared = 0;
+    for (int k = 0; k < count; k++) shared |= k != i && items[k]->old_value == items[i]->old_value;
+    printf("    %s read 0x%llx, wrote 0x%llx%s\n", describe(items[i], text, sizeof(text)),
+           (unsigned long long)items[i]->old_value, (unsigned long long)items[i]->new_value,
+           shared ? "  <- same predecessor as another" : "");
+  }
+  if (count > 12) printf("    ... %d more\n", count - 12);
+}
+
+// Last chain entry whose place is fixed. An entry appended while another
+// atomic in flight could also have produced its old value may belong further
+// back, so everything from the first such entry on can still move.
+static int settled_prefix(const word* w, uint32_t min_issue) {
+  int anchor = w->tail;
+  for (int i = 1; i <= w->tail; i++)
+    if (w->entries[i].uncertain && !w->entries[i].floating) {
+      anchor = i - 1;
+      break;
+    }
+  while (anchor > 0) {
+    const chain_entry* entry = &w->entries[anchor];
+    if (!entry->floating && (!entry->writer || entry->writer->resp_seq < min_issue)) break;
+    anchor--;
+  }
+  return anchor;
+}
+
+// Orders the chain entries that may still move together with the pending
+// writes. It runs only once nothing is in flight on the word, because an
+// order picked earlier can put an entry after one that an atomic still in
+// flight belongs before. A failure is then a lost update, and the pending
+// writes are appended so that checking goes on.
+static int repair(word* w, int final, long long cycle) {
+  if (!w->num_pending || (w->num_active && !final)) return 0;
+
+  uint32_t min_issue = UINT32_MAX;
+  for (int i = 0; i < w->num_pending; i++)
+    if (w->pending[i]->id < min_issue) min_issue = w->pending[i]->id;
+  for (int i = 0; i < w->num_active; i++)
+    if (w->active[i]->id < min_issue) min_issue = w->active[i]->id;
+  int anchor = settled_prefix(w, min_issue);
+
+  search s = {0};
+  int capacity = w->num_entries + w->num_pending;
+  s.items = xcalloc((size_t)capacity, sizeof(request*));
+  s.used = xcalloc((size_t)capacity, sizeof(int));
+  s.order = xcalloc((size_t)capacity, sizeof(int));
+  for (int i = anchor + 1; i < w->num_entries; i++)
+    if (!w->entries[i].floating) s.items[s.count++] = w->entries[i].writer;
+  for (int i = 0; i < w->num_pending; i++) s.items[s.count++] = w->pending[i];
+  s.budget = SEARCH_BUDGET;
+
+  const chain_entry* start = &w->entries[anchor];
+  int wildcard = start->writer == NULL && !w->root_known;
+  int found = search_step(&s, 0, start->value, wildcard, start->writer);
+  int result = 0;
+
+  // Rebuild everything after the anchor
+  chain_entry* floating = NULL;
+  int num_floating = 0, cap_floating = 0;
+  for (int i = anchor + 1; i < w->num_entries; i++) {
+    if (w->entries[i].floating)
+      PUSH(floating, num_floating, cap_floating, w->entries[i]);
+    else
+      free(w->entries[i].relseq);
+  }
+  for (int i = 0; i < s.count; i++) request_ref(s.items[i]);
+  for (int i = anchor + 1; i < w->num_entries; i++)
+    if (!w->entries[i].floating) request_unref(w->entries[i].writer);
+  for (int i = 0; i < w->num_pending; i++) request_unref(w->pending[i]);
+  w->num_entries = anchor + 1;
+  w->tail = anchor;
+  w->num_pending = 0;
+
+  if (!found) {
+    report_lost(w, s.items, s.count, s.budget < 0, cycle);
+    result = 1;
+    for (int i = 0; i < s.count; i++) s.order[i] = i;
+  }
+  if (wildcard && s.count) {
+    w->entries[0].value = s.items[s.order[0]]->old_value;
+    w->root_known = 1;
+  }
+  for (int i = 0; i < s.count; i++) {
+    request* x = s.items[s.order[i]];
+    meet_state predecessor = {.any = 0};
+    meet_consider(&predecessor, w->entries[w->tail].relseq);
+    for (int k = 0; k < w->num_active; k++)
+      if (may_produce(w->active[k], x->old_value)) meet_consider(&predecessor, w->active[k]->own_release);
+    word_add_entry(w, x, x->new_value, make_relseq(x, &predecessor), 0);
+    x->placed = 1;
+    request_unref(x);
+  }
+  for (int i = 0; i < num_floating; i++) {
+    PUSH(w->entries, w->num_entries, w->cap_entries, floating[i]);
+  }
+  free(floating);
+  for (int i = 0; i < w->num_entries; i++) w->entries[i].uncertain = 0;
+
+  free(s.items);
+  free(s.used);
+  free(s.order);
+  return result;
+}
+
+// Old settled entries go once the chain is long. A read that reaches past
+// them is then accepted.
+static void compact(word* w) {
+  if (w->num_entries <= CHAIN_CAP) return;
+
+  uint32_t min_issue = UINT32_MAX;
+  for (int i = 0; i < w->num_pending; i++)
+    if (w->pending[i]->id < min_issue) min_issue = w->pending[i]->id;
+  for (int i = 0; i < w->num_active; i++)
+    if (w->active[i]->id < min_issue) min_issue = w->active[i]->id;
+  int settled = settled_prefix(w, min_issue);
+  int drop = w->num_entries - CHAIN_CAP / 2;
+  if (drop > settled) drop = settled;
+  if (drop <= 0) return;
+
+  for (int i = 0; i < drop; i++) {
+    if (w->entries[i].writer) request_unref(w->entries[i].writer);
+    free(w->entries[i].relseq);
+  }
+  memmove(w->entries, w->entries + drop, (size_t)(w->num_entries - drop) * sizeof(chain_entry));
+  w->num_entries -= drop;
+  w->tail -= drop;
+  w->truncated = 1;
+}
+
+// Rule 2 work for one answered atomic. The meet of the release clocks of
+// every write it may have read from goes to *acquired.
+static int chain_complete(word* w, request* r, meet_state* acquired, long long cycle) {
+  char text[160];
+  int found = 0;
+
+  if (!r->changing) {
+    meet_chain(w, r, r->old_value, acquired);
+    meet_in_flight(w, r, r->old_value, acquired);
+    if (!acquired->any) meet_chain_loose(w, r, r->old_value, acquired);
+    if (!acquired->any) {
+      found += violation(KIND_RULE2, cycle,
+                         "%s returned 0x%llx, which word 0x%010llx never holds where this atomic may read it "
+                         "(latest value 0x%llx)",
+                         describe(r, text, sizeof(text)), (unsigned long long)r->old_value,
+                         (unsigned long long)w->addr, (unsigned long long)w->entries[w->tail].value);
+      print_chain(w, r);
+    }
+    if (r->writes) {
+      meet_state predecessor = *acquired;
+      int at_tail = tail_matches(w, r->old_value) && !blocked(w, r) && !w->num_pending;
+      if (at_tail && w->entries[w->tail].writer == NULL && !w->root_known) {
+        w->entries[w->tail].value = r->old_value;
+        w->root_known = 1;
+      }
+      word_add_entry(w, r, r->new_value, make_relseq(r, &predecessor), !at_tail);
+      r->placed = 1;
+    }
+  } else {
+    request_ref(r);
+    PUSH(w->pending, w->num_pending, w->cap_pending, r);
+    placed_acquire.target = r;
+    placed_acquire.have = 0;
+    drain(w);
+    if (r->placed) {
+      // Placed on this call: the predecessor meet is exact enough
+      if (placed_acquire.target == r && placed_acquire.have) {
+        meet_consider(acquired, &placed_acquire.clock);
+      } else {
+        meet_chain(w, r, r->old_value, acquired);
+        meet_in_flight(w, r, r->old_value, acquired);
+      }
+    } else {
+      meet_chain(w, r, r->old_value, acquired);
+      meet_in_flight(w, r, r->old_value, acquired);
+      if (!acquired->any) meet_chain_loose(w, r, r->old_value, acquired);
+      if (!acquired->any) {
+        found += violation(KIND_RULE2, cycle,
+                           "%s returned 0x%llx, which word 0x%010llx never holds where this atomic may read it "
+                           "(latest value 0x%llx)",
+                           describe(r, text, sizeof(text)), (unsigned long long)r->old_value,
+                           (unsigned long long)w->addr, (unsigned long long)w->entries[w->tail].value);
+        print_chain(w, r);
+        list_remove(w->pending, &w->num_pending, r);
+        append_tail(w, r);
+        request_unref(r);
+      }
+    }
+    placed_acquire.target = NULL;
+  }
+
+  drain(w);
+  found += repair(w, 0, cycle);
+  compact(w);
+  return found;
+}
+
+// ---------------------------------------------------------------------------
+// Setup
+
+static void free_all(void) {
+  for (size_t i = 0; i < m.lines.capacity; i++) {
+    line* ln = m.lines.values ? m.lines.values[i] : NULL;
+    if (!ln) continue;
+    for (int b = 0; b < LINE_BYTES; b++) {
+      for (int k = 0; k < ln->bytes[b].count; k++) request_unref(ln->bytes[b].entries[k].writer);
+      free(ln->bytes[b].entries);
+      free(ln->bytes[b].dropped);
+    }
+    free(ln->words);
+    free(ln);
+  }
+  for (size_t i = 0; i < m.words.capacity; i++) {
+    word* w = m.words.values ? m.words.values[i] : NULL;
+    if (!w) continue;
+    for (int k = 0; k < w->num_entries; k++) {
+      if (w->entries[k].writer) request_unref(w->entries[k].writer);
+      free(w->entries[k].relseq);
+    }
+    for (int k = 0; k < w->num_pending; k++) request_unref(w->pending[k]);
+    free(w->entries);
+    free(w->pending);
+    free(w->active);
+    free(w);
+  }
+  while (m.deferred_list) {
+    deferred* item = m.deferred_list;
+    m.deferred_list = item->next;
+    for (int i = 0; i < item->num; i++) request_unref(item->candidates[i]);
+    request_unref(item->reader);
+    free(item);
+  }
+  map_free(&m.lines);
+  map_free(&m.words);
+
+  // Whatever is left is held only by the outstanding table
+  while (m.live.live_next != &m.live) {
+    request* r = m.live.live_next;
+    r->refs = 1;
+    request_unref(r);
+  }
+  for (int t = 0; t < MAX_THREADS; t++) free(m.release_fence[t]);
+}
+
+void rz_ref_init(int num_cu, int num_banks) {
+  if (m.initialized) free_all();
+  memset(&m, 0, sizeof(m));
+  m.live.live_next = m.live.live_prev = &m.live;
+  m.num_cu = num_cu < 1 ? 1 : num_cu > MAX_CU ? MAX_CU : num_cu;
+  m.num_banks = num_banks;
+  m.num_threads = m.num_cu * WAVEFRONTS;
+  m.print_limit = 100;
+  m.initialized = 1;
+}
+
+static void ensure_init(void) {
+  if (!m.initialized) rz_ref_init(MAX_CU, 8);
+}
+
+void rz_ref_mem_init(long long line_addr, const svBitVecVal* line512) {
+  ensure_init();
+  line* ln = line_get((uint64_t)line_addr);
+  unpack_line(line512, ln->init);
+}
+
+void rz_ref_poison_line(long long line_addr) {
+  ensure_init();
+  line_get((uint64_t)line_addr)->poisoned = 1;
+}
+
+void rz_ref_unpoison_line(long long line_addr) {
+  ensure_init();
+  line_get((uint64_t)line_addr)->poisoned = 0;
+}
+
+void rz_ref_set_print_limit(int limit) {
+  ensure_init();
+  m.print_limit = limit < 0 ? 0 : limit;
+}
+
+// ---------------------------------------------------------------------------
+// Requests
+
+int rz_ref_issue(int cu, int wf, int tag, int op, long long addr, const svBitVecVal* mask64,
+                 const svBitVecVal* data512, int amo, int size64, long long operand, long long compare,
+                 int order, int scope, long long cycle) {
+  ensure_init();
+  m.requests++;
+  if (cu < 0 || cu >= m.num_cu || wf < 0 || wf >= WAVEFRONTS || tag < 0 || tag >= NUM_TAGS || op < 0 || op > 3)
+    return violation(KIND_USAGE, cycle, "request with cu %d wf %d tag %d op %d is out of range", cu, wf, tag, op);
+
+  char text[160];
+  int found = 0;
+  if (m.outstanding[cu][tag])
+    return violation(KIND_USAGE, cycle, "cu%d reused tag 0x%02x while %s is outstanding", cu, tag,
+                     describe(m.outstanding[cu][tag], text, sizeof(text)));
+
+  int thread = cu * WAVEFRONTS + wf;
+  request* r = request_new();
+  r->id = ++m.seq;
+  r->resp_seq = NOT_ANSWERED;
+  r->cu = cu;
+  r->wf = wf;
+  r->thread = thread;
+  r->tag = tag;
+  r->op = op;
+  r->amo = amo;
+  r->size64 = size64 != 0;
+  r->order = order & 3;
+  r->scope = scope & 3;
+  r->addr = (uint64_t)addr & ADDR_MASK;
+  r->mask = unpack_mask(mask64);
+  unpack_line(data512, r->data);
+  r->operand = (uint64_t)operand & word_mask(r->size64);
+  r->compare = (uint64_t)compare & word_mask(r->size64);
+  r->issue_cycle = cycle;
+  r->acquire = (op == OP_ATOMIC || op == OP_FENCE) && (r->order & ORDER_ACQUIRE_BIT);
+  r->release = (op == OP_ATOMIC || op == OP_FENCE) && (r->order & ORDER_RELEASE_BIT);
+
+  // CU contract
+  if (m.thread_acquires[thread])
+    found += violation(KIND_USAGE, cycle, "%s issued while an acquire of its wavefront is outstanding",
+                       describe(r, text, sizeof(text)));
+  if (r->release && m.thread_outstanding[thread])
+    found += violation(KIND_USAGE, cycle, "release %s issued with %d earlier requests of its wavefront outstanding",
+                       describe(r, text, sizeof(text)), m.thread_outstanding[thread]);
+
+  // Past of this request
+  vclock* own = &m.thread_clock[thread];
+  own->prefix[thread] = r->id;
+  r->clock = *own;
+  if (op == OP_LOAD || op == OP_ATOMIC) vc_join(&r->clock, &m.store_visible[cu]);
+
+  switch (op) {
+    case OP_STORE: {
+      line* ln = line_get(r->addr);
+      for (int i = 0; i < LINE_BYTES; i++)
+        if ((r->mask >> i) & 1) hist_add(ln, i, r, r->data[i], 1);
+      for (int i = 0; i < ln->num_words; i++) {
+        word* w = ln->words[i];
+        uint64_t bytes = (w->bytes == 8 ? 0xffULL : 0xfULL) << (w->addr & (LINE_BYTES - 1));
+        if (!(bytes & r->mask)) continue;
+        if (w->issued)
+          word_mark_mixed(w);
+        else
+          w->root_known = 0;
+      }
+      break;
+    }
+    case OP_ATOMIC: {
+      int bytes = r->size64 ? 8 : 4;
+      r->bad_atomic = amo < 0 || amo > AMO_LAST || (r->addr % (uint64_t)bytes) != 0;
+      if (r->bad_atomic) break;
+      word* w = word_get(r->addr, r->size64);
+      r->word = w;
+      w->issued++;
+      request_ref(r);
+      PUSH(w->active, w->num_active, w->cap_active, r);
+      if (amo != AMO_LOAD) {
+        line* ln = line_get(r->addr);
+        for (int k = 0; k < bytes; k++) hist_add(ln, (int)(r->addr & (LINE_BYTES - 1)) + k, r, 0, 0);
+        if (r->release) {
+          r->own_release = vc_copy(&r->clock);
+          vc_add_extra(r->own_release, r->id);
+        } else if (m.release_fence[thread]) {
+          r->own_release = vc_copy(m.release_fence[thread]);
+          vc_add_extra(r->own_release, r->id);
+        }
+      }
+      break;
+    }
+    case OP_FENCE:
+      if (r->release) r->own_release = vc_copy(&r->clock);
+      if (r->acquire) r->fence_acquire = vc_copy(&m.fence_pending[thread]);
+      break;
+    default:
+      break;
+  }
+
+  m.thread_outstanding[thread]++;
+  if (r->acquire) m.thread_acquires[thread]++;
+  m.outstanding[cu][tag] = r;
+  return found;
+}
+
+static int complete_atomic(request* r, const uint8_t* bytes, int err, int poisoned, long long cycle) {
+  char text[160];
+  int found = 0;
+  uint64_t raw = 0;
+  for (int k = 0; k < 8; k++) raw |= (uint64_t)bytes[k] << (8 * k);
+
+  if (r->bad_atomic) {
+    if (!err)
+      found += violation(KIND_ERR, cycle, "%s is misaligned or has an unknown opcode and must get err",
+                         describe(r, text, sizeof(text)));
+    else if (raw)
+      found += violation(KIND_ERR, cycle, "%s got err with nonzero data 0x%llx", describe(r, text, sizeof(text)),
+                         (unsigned long long)raw);
+    return found;
+  }
+
+  word* w = r->word;
+  list_remove(w->active, &w->num_active, r);
+  request_unref(r);
+
+  if (err) {
+    if (!poisoned)
+      found += violation(KIND_ERR, cycle, "%s got err on a line without a read error",
+                         describe(r, text, sizeof(text)));
+    r->writes = 0;
+    found += resolve_write(r, cycle);
+    if (!w->mixed) {
+      drain(w);
+      found += repair(w, 0, cycle);
+    }
+    return found;
+  }
+
+  m.atomics_checked++;
+  if (!r->size64 && (raw >> 32))
+    found += violation(KIND_ERR, cycle, "%s returned 0x%016llx, which is not zero-extended",
+                       describe(r, text, sizeof(text)), (unsigned long long)raw);
+  r->old_value = raw & word_mask(r->size64);
+  r->new_value = amo_apply(r->amo, r->size64, r->old_value, r->operand, r->compare, &r->writes);
+  r->changing = r->writes && r->new_value != r->old_value;
+
+  // Rule 1 covers words that are not plain chains
+  if (w->mixed || !w->root_known) {
+    uint8_t seen[LINE_BYTES] = {0};
+    int offset = (int)(r->addr & (LINE_BYTES - 1));
+    for (int k = 0; k < w->bytes; k++) seen[offset + k] = (uint8_t)byte_of(r->old_value, k);
+    uint64_t mask = (w->bytes == 8 ? 0xffULL : 0xfULL) << offset;
+    found += check_read(r, line_get(r->addr), mask, seen, cycle);
+  }
+
+  meet_state acquired = {.any = 0};
+  if (!w->mixed)
+    found += chain_complete(w, r, &acquired, cycle);
+  else
+    acquired.bottom = 1;
+  found += resolve_write(r, cycle);
+
+  // The write of an acquiring read-modify-write comes after what it
+  // synchronized with, so its own clock takes the acquired part too.
+  int thread = r->thread;
+  if (acquired.any && !acquired.bottom) {
+    if (r->acquire) {
+      m.synchronized++;
+      vc_join(&m.thread_clock[thread], &acquired.clock);
+      vc_join(&r->clock, &acquired.clock);
+    } else {
+      vc_join(&m.fence_pending[thread], &acquired.clock);
+    }
+  }
+  if (r->writes) vc_add_extra(&m.store_visible[r->cu], r->id);
+  return found;
+}
+
+int rz_ref_complete(int cu, int tag, const svBitVecVal* data512, int err, long long cycle) {
+  ensure_init();
+  m.responses++;
+  if (cu < 0 || cu >= m.num_cu || tag < 0 || tag >= NUM_TAGS)
+    return violation(KIND_RULE3, cycle, "response on cu %d with tag %d is out of range", cu, tag);
+
+  request* r = m.outstanding[cu][tag];
+  if (!r) {
+    if (m.last_answer[cu][tag].valid)
+      return violation(KIND_RULE3, cycle, "second response on cu%d for tag 0x%02x, already answered at cycle %lld",
+                       cu, tag, m.last_answer[cu][tag].cycle);
+    return violation(KIND_RULE3, cycle, "response on cu%d for tag 0x%02x, which was never issued", cu, tag);
+  }
+  m.outstanding[cu][tag] = NULL;
+  m.last_answer[cu][tag] = (answered){1, cycle};
+
+  r->resp_seq = ++m.seq;
+  r->done = 1;
+  r->err = err != 0;
+  r->resp_cycle = cycle;
+  m.thread_outstanding[r->thread]--;
+  if (r->acquire) m.thread_acquires[r->thread]--;
+
+  char text[160];
+  int found = 0;
+  uint8_t bytes[LINE_BYTES];
+  unpack_line(data512, bytes);
+  line* ln = (r->op == OP_LOAD || r->op == OP_ATOMIC) ? map_get(&m.lines, line_of(r->addr) >> 6) : NULL;
+  int poisoned = ln && ln->poisoned;
+
+  switch (r->op) {
+    case OP_LOAD:
+      if (err) {
+        if (!poisoned)
+          found += violation(KIND_ERR, cycle, "%s got err on a line without a read error",
+                             describe(r, text, sizeof(text)));
+        break;
+      }
+      m.loads_checked++;
+      found += check_read(r, line_get(r->addr), r->mask, bytes, cycle);
+      break;
+    case OP_STORE:
+      if (err) found += violation(KIND_ERR, cycle, "%s got err", describe(r, text, sizeof(text)));
+      vc_join(&m.store_visible[cu], &r->clock);
+      vc_add_extra(&m.store_visible[cu], r->id);
+      break;
+    case OP_ATOMIC:
+      found += complete_atomic(r, bytes, err, poisoned, cycle);
+      break;
+    default:
+      if (err) found += violation(KIND_ERR, cycle, "%s got err", describe(r, text, sizeof(text)));
+      if (r->release) {
+        free(m.release_fence[r->thread]);
+        m.release_fence[r->thread] = r->own_release;
+        r->own_release = NULL;
+      }
+      if (r->acquire) {
+        m.synchronized++;
+        vc_join(&m.thread_clock[r->thread], r->fence_acquire);
+      }
+      break;
+  }
+
+  vc_join(&m.thread_clock[r->thread], &r->clock);
+  request_unref(r);
+  return found;
+}
+
+// ---------------------------------------------------------------------------
+// End of test
+
+int rz_ref_final(long long cycle) {
+  ensure_init();
+  char text[160];
+  int found = 0;
+
+  for (int cu = 0; cu < m.num_cu; cu++)
+    for (int tag = 0; tag < NUM_TAGS; tag++)
+      if (m.outstanding[cu][tag])
+        found += violation(KIND_RULE3, cycle, "%s never got a response",
+                           describe(m.outstanding[cu][tag], text, sizeof(text)));
+
+  for (size_t i = 0; i < m.words.capacity; i++) {
+    word* w = m.words.values ? m.words.values[i] : NULL;
+    if (!w || w->mixed) continue;
+    drain(w);
+    found += repair(w, 1, cycle);
+  }
+
+  for (deferred* item = m.deferred_list; item; item = item->next) m.unchecked_bytes++;
+  return found;
+}
+
+int rz_ref_word_value(long long addr, int size64, long long* value) {
+  ensure_init();
+  uint64_t key = (((uint64_t)addr & ADDR_MASK) << 1) | (uint64_t)(size64 != 0);
+  word* w = map_get(&m.words, key);
+  if (!w || w->mixed || !w->root_known || w->num_active || w->num_pending) return 0;
+  *value = (long long)w->entries[w->tail].value;
+  return 1;
+}
+
+// Final memory contents of one line, once every write has drained. Each byte
+// must hold a write that no other write happens after, and an atomic word
+// must hold the end of its chain.
+int rz_ref_check_line(long long line_addr, const svBitVecVal* line512, long long cycle) {
+  ensure_init();
+  uint8_t bytes[LINE_BYTES];
+  unpack_line(line512, bytes);
+  line* ln = line_get((uint64_t)line_addr);
+  int bad = -1, found = 0;
+
+  for (int b = 0; b < LINE_BYTES && bad < 0; b++) {
+    byte_hist* hist = &ln->bytes[b];
+    int ok = 0, unresolved = 0, any_write = 0;
+    for (int i = 0; i < hist->count; i++) {
+      const hist_entry* entry = &hist->entries[i];
+      if (!entry->known) {
+        unresolved = 1;
+        continue;
+      }
+      any_write = 1;
+      int superseded = 0;
+      for (int j = 0; j < hist->count && !superseded; j++)
+        superseded = j != i && hist->entries[j].known && vc_has(&hist->entries[j].writer->clock, entry->writer);
+      if (!superseded && entry->value == bytes[b]) ok = 1;
+    }
+    if (!any_write && !hist->init_dead && ln->init[b] == bytes[b]) ok = 1;
+    if (hist_was_dropped(hist, bytes[b])) ok = 1;
+    if (!ok && !unresolved) bad = b;
+  }
+  if (bad >= 0)
+    found += violation(KIND_RULE1, cycle, "final memory byte 0x%010llx holds 0x%02x, which is not a last write",
+                       (unsigned long long)(ln->addr + (uint64_t)bad), bytes[bad]);
+
+  for (int i = 0; i < ln->num_words; i++) {
+    word* w = ln->words[i];
+    if (w->mixed || !w->root_known || w->num_active || w->num_pending) continue;
+    int offset = (int)(w->addr & (LINE_BYTES - 1));
+    uint64_t value = 0;
+    for (int k = 0; k < w->bytes; k++) value |= (uint64_t)bytes[offset + k] << (8 * k);
+    if (value != w->entries[w->tail].value)
+      found += violation(KIND_RULE2, cycle, "final value of word 0x%010llx is 0x%llx, but its atomics end at 0x%llx",
+                         (unsigned long long)w->addr, (unsigned long long)value,
+                         (unsigned long long)w->entries[w->tail].value);
+  }
+  return found;
+}
+
+int rz_ref_errors(void) { return (int)m.errors; }
+
+int rz_ref_rule_errors(int rule) {
+  if (rule == 1) return (int)m.kind_errors[KIND_RULE1];
+  if (rule == 2) return (int)m.kind_errors[KIND_RULE2];
+  if (rule == 3) return (int)m.kind_errors[KIND_RULE3];
+  if (rule == 4) return (int)m.kind_errors[KIND_USAGE];
+  return (int)m.kind_errors[KIND_ERR];
+}
+
+void rz_ref_report(void) {
+  ensure_init();
+  printf("rz_ref: %ld requests, %ld responses, %ld loads checked (%ld bytes), %ld atomics checked\n", m.requests,
+         m.responses, m.loads_checked, m.bytes_checked, m.atomics_checked);
+  printf("rz_ref: %ld acquires synchronized, %ld reads held for in-flight atomics, %ld bytes accepted unchecked, "
+         "%ld history cuts, %ld mixed words\n",
+         m.synchronized, m.deferred_checks, m.unchecked_bytes, m.truncations, m.mixed_words);
+  printf("rz_ref: %ld violations (err %ld, rule 1 %ld, rule 2 %ld, rule 3 %ld, usage %ld)\n", m.errors,
+         m.kind_errors[KIND_ERR], m.kind_errors[KIND_RULE1], m.kind_errors[KIND_RULE2], m.kind_errors[KIND_RULE3],
+         m.kind_errors[KIND_USAGE]);
+  fflush(stdout);
+}
