@@ -32,12 +32,16 @@ module rz_rr_arb #(
   end
 
   // Pointer is one-hot, one past the last winner
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      priority_q <= N'(1);
-    end else if (advance_i && grant_valid_o) begin
-      priority_q <= (grant_o[N-1]) ? N'(1) : (grant_o << 1);
+  if (N > 1) begin : g_pointer
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        priority_q <= N'(1);
+      end else if (advance_i && grant_valid_o) begin
+        priority_q <= {grant_o[N-2:0], grant_o[N-1]};
+      end
     end
+  end else begin : g_single
+    assign priority_q = 1'b1;
   end
 
 `ifndef SYNTHESIS

@@ -1,1 +1,8 @@
+rtl/l1/rz_l1_pkg.sv
+rtl/l1/rz_l1_array.sv
+rtl/l1/rz_l1_wcb.sv
+rtl/l1/rz_l1_miss.sv
+rtl/l1/rz_l1_fill.sv
+rtl/l1/rz_l1_drain.sv
+rtl/l1/rz_l1_issue.sv
 rtl/l1/rz_l1.sv

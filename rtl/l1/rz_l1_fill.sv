@@ -1,0 +1,70 @@
+// L1 fill buffer for read and atomic responses waiting for the pipeline
+// Each miss entry has at most one response in flight, so a buffer with one
+// slot per miss entry can never overflow. The line sits in a register-file
+// RAM and is read as the entry leaves, arriving one cycle later.
+module rz_l1_fill
+  import rz_pkg::*;
+  import rz_l1_pkg::*;
+(
+    input  logic             clk_i,
+    input  logic             rst_ni,
+
+    input  logic             push_i,
+    input  fill_rec_t        push_rec_i,
+    input  logic [LineW-1:0] push_data_i,
+
+    output logic             valid_o,
+    output fill_rec_t        head_o,
+    input  logic             pop_i,
+    output logic [LineW-1:0] pop_data_o
+);
+
+  localparam int unsigned Depth = MissEntries;
+  localparam int unsigned PtrW = MissIdxW;
+
+  fill_rec_t       rec_q[Depth];
+  logic [PtrW-1:0] write_ptr_q;
+  logic [PtrW-1:0] read_ptr_q;
+  logic [PtrW:0]   count_q;
+
+  assign valid_o = (count_q != '0);
+  assign head_o = rec_q[read_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+      for (int unsigned i = 0; i < Depth; i++) rec_q[i] <= '0;
+    end else begin
+      if (push_i) begin
+        rec_q[write_ptr_q] <= push_rec_i;
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (pop_i) read_ptr_q <= read_ptr_q + 1'b1;
+      if (push_i && !pop_i) count_q <= count_q + 1'b1;
+      else if (pop_i && !push_i) count_q <= count_q - 1'b1;
+    end
+  end
+
+  rz_ram_1r1w #(
+      .Depth(Depth),
+      .Width(LineW)
+  ) u_line_ram (
+      .clk_i  (clk_i),
+      .we_i   (push_i),
+      .waddr_i(write_ptr_q),
+      .wdata_i(push_data_i),
+      .re_i   (pop_i),
+      .raddr_i(read_ptr_q),
+      .rdata_o(pop_data_o)
+  );
+
+`ifndef SYNTHESIS
+  no_overflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (32'(count_q) < Depth) || pop_i);
+  pop_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> valid_o);
+`endif
+
+endmodule

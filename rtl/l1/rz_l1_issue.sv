@@ -1,0 +1,254 @@
+// L1 request issue: per-bank queues and the network send
+// Every bank has a normal queue, kept in order, and a drain queue for
+// snapshot lines that may take the reserved lane. Each cycle one bank with a
+// credit for its head is picked round-robin, so a bank without credits never
+// holds up the others. A drain line takes the normal lane only when nothing
+// but drain traffic is outstanding on the normal lane to its bank.
+module rz_l1_issue
+  import rz_pkg::*;
+  import rz_l1_pkg::*;
+#(
+    parameter int unsigned NumBanks = 8,
+    parameter type xreq_t = rz_xreq_t,
+    localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+
+    // Queue pushes
+    input  logic [NumBanks-1:0]    normal_push_i,
+    input  issue_desc_t            normal_desc_i,
+    input  logic                   drain_push_i,
+    input  logic [BankW-1:0]       drain_bank_i,
+    input  logic [WcbIdxW-1:0]     drain_idx_i,
+
+    // Drain-done requests and normal-lane state
+    input  logic [NumBanks-1:0]    done_pending_i,
+    output logic [NumBanks-1:0]    done_sent_o,
+    input  logic [NumBanks-1:0]    busy_i,
+
+    // Entry views
+    input  line_t                  wcb_line_i    [WcbEntries],
+    input  logic [LineBytes-1:0]   wcb_mask_i    [WcbEntries],
+    input  logic [LineW-1:0]       wcb_data_i    [WcbEntries],
+    input  logic [WcbEntries-1:0]  wcb_drain_i,
+    input  logic [WcbEntries-1:0]  wcb_hazard_i,
+    input  miss_entry_t            miss_entry_i  [MissEntries],
+    input  logic [MissEntries-1:0] miss_hazard_i,
+
+    // Send events
+    output logic                   wcb_send_o,
+    output logic [WcbIdxW-1:0]     wcb_send_idx_o,
+    output logic                   wcb_send_reserved_o,
+    output logic                   miss_send_o,
+    output logic [MissIdxW-1:0]    miss_send_idx_o,
+
+    // Request network
+    output logic                   xreq_valid_o,
+    output xreq_t                  xreq_o,
+    output logic [BankW-1:0]       xreq_bank_o,
+    output rz_lane_e               xreq_lane_o,
+    input  logic [NumBanks-1:0]    xreq_credit_normal_i,
+    input  logic [NumBanks-1:0]    xreq_credit_reserved_i
+);
+
+  localparam int unsigned NormalCountW = $clog2(NormalQueueDepth + 1);
+  localparam int unsigned DrainCountW = $clog2(DrainQueueDepth + 1);
+
+  issue_desc_t           normal_head   [NumBanks];
+  logic [NumBanks-1:0]   normal_valid;
+  logic [NumBanks-1:0]   normal_ready;
+  logic [NumBanks-1:0]   normal_pop;
+  logic [WcbIdxW-1:0]    drain_head    [NumBanks];
+  logic [NumBanks-1:0]   drain_valid;
+  logic [NumBanks-1:0]   drain_ready;
+  logic [NumBanks-1:0]   drain_pop;
+  logic [NumBanks-1:0]   write_done_q;
+
+  // Bank queues
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue
+    logic [NormalCountW-1:0] unused_normal_count;
+    logic [DrainCountW-1:0]  unused_drain_count;
+
+    rz_fifo #(
+        .data_t(issue_desc_t),
+        .Depth (NormalQueueDepth)
+    ) u_normal (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(normal_push_i[bank]),
+        .push_ready_o(normal_ready[bank]),
+        .push_data_i (normal_desc_i),
+        .pop_valid_o (normal_valid[bank]),
+        .pop_ready_i (normal_pop[bank]),
+        .pop_data_o  (normal_head[bank]),
+        .count_o     (unused_normal_count)
+    );
+
+    rz_fifo #(
+        .data_t(logic [WcbIdxW-1:0]),
+        .Depth (DrainQueueDepth)
+    ) u_drain (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(drain_push_i && (drain_bank_i == BankW'(bank))),
+        .push_ready_o(drain_ready[bank]),
+        .push_data_i (drain_idx_i),
+        .pop_valid_o (drain_valid[bank]),
+        .pop_ready_i (drain_pop[bank]),
+        .pop_data_o  (drain_head[bank]),
+        .count_o     (unused_drain_count)
+    );
+  end
+
+  // Per-bank candidates
+  logic [NumBanks-1:0] head_write;
+  logic [NumBanks-1:0] head_blocked;
+  logic [NumBanks-1:0] send_done;
+  logic [NumBanks-1:0] send_drain_reserved;
+  logic [NumBanks-1:0] send_normal;
+  logic [NumBanks-1:0] send_drain_normal;
+  logic [NumBanks-1:0] bank_request;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      head_write[bank] = normal_head[bank].write_valid && !write_done_q[bank];
+      head_blocked[bank] = head_write[bank] ? wcb_hazard_i[normal_head[bank].wcb_idx] :
+          miss_hazard_i[normal_head[bank].miss_idx];
+      send_done[bank] = xreq_credit_reserved_i[bank] && done_pending_i[bank];
+      send_drain_reserved[bank] = xreq_credit_reserved_i[bank] && !done_pending_i[bank] &&
+          drain_valid[bank];
+      send_normal[bank] = !send_done[bank] && !send_drain_reserved[bank] &&
+          xreq_credit_normal_i[bank] && normal_valid[bank] && !head_blocked[bank];
+      send_drain_normal[bank] = !send_done[bank] && !send_drain_reserved[bank] &&
+          xreq_credit_normal_i[bank] && !normal_valid[bank] && !busy_i[bank] && drain_valid[bank];
+      bank_request[bank] = send_done[bank] || send_drain_reserved[bank] || send_normal[bank] ||
+          send_drain_normal[bank];
+    end
+  end
+
+  // Bank pick
+  logic [NumBanks-1:0] bank_grant;
+  logic [BankW-1:0]    winner;
+  logic                winner_valid;
+
+  rz_rr_arb #(
+      .N(NumBanks)
+  ) u_bank_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (bank_request),
+      .advance_i    (1'b1),
+      .grant_o      (bank_grant),
+      .grant_idx_o  (winner),
+      .grant_valid_o(winner_valid)
+  );
+
+  // Winner's flit
+  logic               win_write;
+  logic               win_reserved;
+  logic [WcbIdxW-1:0] win_wcb;
+  logic [7:0]         word_mask;
+
+  assign win_reserved = send_done[winner] || send_drain_reserved[winner];
+  assign win_write = send_drain_reserved[winner] || send_drain_normal[winner] ||
+      (send_normal[winner] && head_write[winner]);
+  assign win_wcb = (send_drain_reserved[winner] || send_drain_normal[winner]) ?
+      drain_head[winner] : normal_head[winner].wcb_idx;
+  assign word_mask = miss_entry_i[normal_head[winner].miss_idx].size64 ? 8'hff : 8'h0f;
+
+  always_comb begin
+    xreq_o = '0;
+    if (send_done[winner]) begin
+      xreq_o.kind = RZ_XREQ_DRAIN_DONE;
+    end else if (win_write) begin
+      xreq_o.kind = RZ_XREQ_WRITE;
+      xreq_o.id = TxnIdW'(win_wcb);
+      xreq_o.addr = {wcb_line_i[win_wcb], OffsetW'(0)};
+      xreq_o.mask = wcb_mask_i[win_wcb];
+      xreq_o.data = wcb_data_i[win_wcb];
+      xreq_o.drain = wcb_drain_i[win_wcb];
+    end else begin
+      xreq_o.id = TxnIdW'(normal_head[winner].miss_idx);
+      xreq_o.order = miss_entry_i[normal_head[winner].miss_idx].order;
+      xreq_o.scope = miss_entry_i[normal_head[winner].miss_idx].scope;
+      unique case (miss_entry_i[normal_head[winner].miss_idx].kind)
+        MISS_ATOMIC: begin
+          xreq_o.kind = RZ_XREQ_ATOMIC;
+          xreq_o.addr = miss_entry_i[normal_head[winner].miss_idx].addr;
+          xreq_o.mask = LineBytes'(word_mask) << miss_entry_i[normal_head[winner].miss_idx].addr[OffsetW-1:0];
+          xreq_o.data[WordW-1:0] = miss_entry_i[normal_head[winner].miss_idx].operand;
+          xreq_o.data[2*WordW-1:WordW] = miss_entry_i[normal_head[winner].miss_idx].compare;
+          xreq_o.amo = miss_entry_i[normal_head[winner].miss_idx].amo;
+          xreq_o.size64 = miss_entry_i[normal_head[winner].miss_idx].size64;
+        end
+        MISS_FENCE: begin
+          xreq_o.kind = RZ_XREQ_FENCE;
+        end
+        default: begin
+          xreq_o.kind = RZ_XREQ_READ;
+          xreq_o.addr = {miss_entry_i[normal_head[winner].miss_idx].addr[AddrW-1:OffsetW], OffsetW'(0)};
+          xreq_o.mask = '1;
+        end
+      endcase
+    end
+  end
+
+  assign xreq_valid_o = winner_valid;
+  assign xreq_bank_o = winner;
+  assign xreq_lane_o = win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+
+  // Send events and pops
+  assign wcb_send_o = winner_valid && win_write;
+  assign wcb_send_idx_o = win_wcb;
+  assign wcb_send_reserved_o = win_reserved;
+  assign miss_send_o = winner_valid && send_normal[winner] && !head_write[winner] &&
+      (miss_entry_i[normal_head[winner].miss_idx].kind != MISS_FENCE);
+  assign miss_send_idx_o = normal_head[winner].miss_idx;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      normal_pop[bank] = bank_grant[bank] && send_normal[bank] &&
+          (!head_write[bank] || !normal_head[bank].req_valid);
+      drain_pop[bank] = bank_grant[bank] && (send_drain_reserved[bank] || send_drain_normal[bank]);
+      done_sent_o[bank] = bank_grant[bank] && send_done[bank];
+    end
+  end
+
+  // A descriptor with a write and a request sends the write first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_done_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (normal_pop[bank]) write_done_q[bank] <= 1'b0;
+        else if (bank_grant[bank] && send_normal[bank] && head_write[bank]) write_done_q[bank] <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  credit_normal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xreq_valid_o && (xreq_lane_o == RZ_LANE_NORMAL) |-> xreq_credit_normal_i[xreq_bank_o]);
+  credit_reserved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xreq_valid_o && (xreq_lane_o == RZ_LANE_RESERVED) |-> xreq_credit_reserved_i[xreq_bank_o]);
+  reserved_kinds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xreq_valid_o && (xreq_lane_o == RZ_LANE_RESERVED) |->
+      (xreq_o.kind == RZ_XREQ_DRAIN_DONE) || ((xreq_o.kind == RZ_XREQ_WRITE) && xreq_o.drain));
+  normal_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (normal_push_i & ~normal_ready) == '0);
+  drain_push_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_push_i |-> drain_ready[drain_bank_i]);
+  drain_line_snapped_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      winner_valid && (send_drain_reserved[winner] || send_drain_normal[winner]) |->
+      wcb_drain_i[drain_head[winner]]);
+  descriptor_nonempty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      normal_push_i != '0 |-> normal_desc_i.write_valid || normal_desc_i.req_valid);
+`endif
+
+endmodule

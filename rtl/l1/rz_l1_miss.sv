@@ -1,0 +1,359 @@
+// L1 miss table and same-line waiters
+// Each entry holds one read miss, atomic or fence from allocation until its
+// response reaches the CU, and its index is the flit id. A read entry takes
+// later loads of its line as waiters until something marks it no-install.
+// Entries that must wait for a drain or a sync slot sit in the WAIT state
+// and are handed to the bank queues one per cycle.
+module rz_l1_miss
+  import rz_pkg::*;
+  import rz_l1_pkg::*;
+#(
+    parameter int unsigned NumBanks = 8,
+    parameter int unsigned SyncSlots = 4,
+    localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+
+    // Lookup of the line in the tag stage
+    input  line_t                 s1_line_i,
+    output logic                  s1_joinable_o,
+    output logic [MissIdxW-1:0]   s1_joinable_idx_o,
+    input  logic                  mark_line_i,
+    input  logic                  flash_i,
+
+    // Allocation in the tag stage
+    output logic [MissCountW-1:0] free_count_o,
+    output logic [MissIdxW-1:0]   alloc_idx_o,
+    input  logic                  alloc_i,
+    input  miss_entry_t           alloc_entry_i,
+    input  logic                  alloc_out_i,
+    input  logic                  alloc_no_install_i,
+    output logic                  slot_free_o,
+
+    // Waiters
+    output logic                  waiter_free_o,
+    input  logic                  join_i,
+    input  logic [MissIdxW-1:0]   join_idx_i,
+    input  logic [TagW-1:0]       join_tag_i,
+    input  logic [MissIdxW-1:0]   replay_idx_i,
+    output logic                  replay_found_o,
+    output logic [TagW-1:0]       replay_tag_o,
+    input  logic                  replay_take_i,
+
+    // Waiting entries ready to queue
+    output logic                  pick_valid_o,
+    output logic [MissIdxW-1:0]   pick_idx_o,
+    input  logic                  pick_take_i,
+    input  logic                  pick_done_i,
+
+    // Reserved-lane hazards
+    input  logic                  hazard_set_i,
+    input  logic [MissIdxW-1:0]   hazard_set_idx_i,
+    input  logic [WcbIdxW-1:0]    hazard_wcb_idx_i,
+    input  logic                  hazard_clear_i,
+    input  logic [WcbIdxW-1:0]    hazard_clear_wcb_i,
+
+    // Network events
+    input  logic                  sent_i,
+    input  logic [MissIdxW-1:0]   sent_idx_i,
+    input  logic                  fill_i,
+    input  logic [MissIdxW-1:0]   fill_idx_i,
+    input  logic                  fence_rsp_i,
+    input  logic [MissIdxW-1:0]   fence_idx_i,
+    input  logic [BankW-1:0]      fence_bank_i,
+    input  logic                  fence_err_i,
+
+    // Retire after the response, or after the fill and its waiters
+    input  logic                  retire_i,
+    input  logic [MissIdxW-1:0]   retire_idx_i,
+    input  logic                  fill_done_i,
+    input  logic [MissIdxW-1:0]   fill_done_idx_i,
+    output logic                  done_valid_o,
+    output logic [MissIdxW-1:0]   done_idx_o,
+
+    // Drain engine
+    output logic                  drain_request_o,
+    input  logic                  drain_snapshot_i,
+    input  logic                  drain_finish_i,
+
+    // Normal-lane checks
+    input  line_t                 side_line_i,
+    output logic                  side_normal_hit_o,
+    output logic [NumBanks-1:0]   bank_busy_o,
+
+    // Entry view
+    output miss_entry_t           entry_o      [MissEntries],
+    output logic [MissEntries-1:0] no_install_o,
+    output logic [MissEntries-1:0] hazard_o,
+    output logic [MissEntries-1:0] sent_o,
+    output logic [MissEntries-1:0] out_o,
+    output logic [MissEntries-1:0] err_o
+);
+
+  miss_state_e          state_q       [MissEntries];
+  miss_entry_t          entry_q       [MissEntries];
+  logic [MissEntries-1:0] no_install_q;
+  logic [MissEntries-1:0] covered_q;
+  logic [MissEntries-1:0] slot_held_q;
+  logic [MissEntries-1:0] sent_q;
+  logic [MissEntries-1:0] err_q;
+  logic [MissEntries-1:0] hazard_q;
+  logic [WcbIdxW-1:0]   hazard_wcb_q  [MissEntries];
+  logic [NumBanks-1:0]  bank_wait_q   [MissEntries];
+  logic [2:0]           slots_used_q;
+
+  logic [WaiterEntries-1:0] waiter_valid_q;
+  logic [MissIdxW-1:0]  waiter_entry_q [WaiterEntries];
+  logic [TagW-1:0]      waiter_tag_q   [WaiterEntries];
+
+  function automatic logic [BankW-1:0] entry_bank_of(logic [BankW-1:0] low_bits);
+    return (NumBanks > 1) ? low_bits : '0;
+  endfunction
+
+  // Entry vectors
+  logic [MissEntries-1:0] free_vec;
+  logic [MissEntries-1:0] read_vec;
+  logic [MissEntries-1:0] s1_line_vec;
+  logic [MissEntries-1:0] joinable_vec;
+  logic [MissEntries-1:0] pick_vec;
+  logic [MissEntries-1:0] done_vec;
+  logic [MissEntries-1:0] drain_wait_vec;
+  logic [MissEntries-1:0] side_normal_vec;
+
+  assign slot_free_o = (32'(slots_used_q) < SyncSlots);
+
+  always_comb begin
+    for (int unsigned i = 0; i < MissEntries; i++) begin
+      free_vec[i] = (state_q[i] == MISS_FREE);
+      read_vec[i] = !free_vec[i] && (entry_q[i].kind == MISS_READ);
+      s1_line_vec[i] = read_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == s1_line_i);
+      joinable_vec[i] = s1_line_vec[i] && !no_install_q[i];
+      pick_vec[i] = (state_q[i] == MISS_WAIT) && !entry_q[i].wait_drain &&
+          (!entry_q[i].needs_slot || slot_free_o);
+      done_vec[i] = (state_q[i] == MISS_DONE);
+      drain_wait_vec[i] = (state_q[i] == MISS_WAIT) && entry_q[i].wait_drain && !covered_q[i];
+      side_normal_vec[i] = (state_q[i] == MISS_OUT) && (entry_q[i].kind != MISS_FENCE) &&
+          (entry_q[i].addr[AddrW-1:OffsetW] == side_line_i);
+    end
+  end
+
+  function automatic logic [MissIdxW-1:0] first_index(logic [MissEntries-1:0] vec);
+    logic [MissIdxW-1:0] index;
+    index = '0;
+    for (int position = MissEntries - 1; position >= 0; position--) begin
+      if (vec[position]) index = MissIdxW'(position);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    free_count_o = '0;
+    for (int unsigned i = 0; i < MissEntries; i++) begin
+      free_count_o = free_count_o + MissCountW'(free_vec[i]);
+    end
+  end
+
+  assign alloc_idx_o = first_index(free_vec);
+  assign s1_joinable_o = (joinable_vec != '0);
+  assign s1_joinable_idx_o = first_index(joinable_vec);
+  assign pick_valid_o = (pick_vec != '0);
+  assign pick_idx_o = first_index(pick_vec);
+  assign done_valid_o = (done_vec != '0);
+  assign done_idx_o = first_index(done_vec);
+  assign drain_request_o = (drain_wait_vec != '0);
+  assign side_normal_hit_o = (side_normal_vec != '0);
+
+  // Busy banks on the normal lane
+  always_comb begin
+    bank_busy_o = '0;
+    for (int unsigned i = 0; i < MissEntries; i++) begin
+      if (state_q[i] == MISS_OUT) begin
+        if (entry_q[i].kind == MISS_FENCE) bank_busy_o = bank_busy_o | bank_wait_q[i];
+        else bank_busy_o[entry_bank_of(entry_q[i].addr[OffsetW+:BankW])] = 1'b1;
+      end
+    end
+  end
+
+  // Slot accounting
+  logic slot_take;
+  logic slot_give;
+
+  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) ||
+      (pick_take_i && entry_q[pick_idx_o].needs_slot);
+  assign slot_give = retire_i && slot_held_q[retire_idx_i];
+
+  // Entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < MissEntries; i++) begin
+        state_q[i]      <= MISS_FREE;
+        entry_q[i]      <= '0;
+        hazard_wcb_q[i] <= '0;
+        bank_wait_q[i]  <= '0;
+      end
+      no_install_q <= '0;
+      covered_q    <= '0;
+      slot_held_q  <= '0;
+      sent_q       <= '0;
+      err_q        <= '0;
+      hazard_q     <= '0;
+      slots_used_q <= '0;
+    end else begin
+      if (flash_i) no_install_q <= no_install_q | read_vec;
+      if (mark_line_i) no_install_q <= no_install_q | s1_line_vec | (flash_i ? read_vec : '0);
+
+      for (int unsigned i = 0; i < MissEntries; i++) begin
+        if (hazard_clear_i && hazard_q[i] && (hazard_wcb_q[i] == hazard_clear_wcb_i)) begin
+          hazard_q[i] <= 1'b0;
+        end
+      end
+
+      if (drain_snapshot_i) covered_q <= covered_q | drain_wait_vec;
+      if (drain_finish_i) begin
+        for (int unsigned i = 0; i < MissEntries; i++) begin
+          if (covered_q[i]) entry_q[i].wait_drain <= 1'b0;
+        end
+        covered_q <= '0;
+      end
+
+      if (slot_take && !slot_give) slots_used_q <= slots_used_q + 1'b1;
+      else if (slot_give && !slot_take) slots_used_q <= slots_used_q - 1'b1;
+
+      if (pick_take_i) begin
+        state_q[pick_idx_o] <= pick_done_i ? MISS_DONE : MISS_OUT;
+        slot_held_q[pick_idx_o] <= entry_q[pick_idx_o].needs_slot;
+        bank_wait_q[pick_idx_o] <= (entry_q[pick_idx_o].kind == MISS_FENCE) ? '1 : '0;
+      end
+
+      if (hazard_set_i) begin
+        hazard_q[hazard_set_idx_i] <= 1'b1;
+        hazard_wcb_q[hazard_set_idx_i] <= hazard_wcb_idx_i;
+      end
+
+      if (sent_i) sent_q[sent_idx_i] <= 1'b1;
+
+      if (fill_i) state_q[fill_idx_i] <= MISS_FILL;
+
+      if (fence_rsp_i) begin
+        bank_wait_q[fence_idx_i][fence_bank_i] <= 1'b0;
+        if (fence_err_i) err_q[fence_idx_i] <= 1'b1;
+        if (bank_wait_q[fence_idx_i] == (NumBanks'(1) << fence_bank_i)) begin
+          state_q[fence_idx_i] <= MISS_DONE;
+        end
+      end
+
+      if (retire_i) begin
+        state_q[retire_idx_i] <= MISS_FREE;
+        slot_held_q[retire_idx_i] <= 1'b0;
+      end
+
+      if (fill_done_i) state_q[fill_done_idx_i] <= MISS_FREE;
+
+      if (alloc_i) begin
+        state_q[alloc_idx_o] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
+        entry_q[alloc_idx_o] <= alloc_entry_i;
+        no_install_q[alloc_idx_o] <= alloc_no_install_i;
+        covered_q[alloc_idx_o] <= 1'b0;
+        slot_held_q[alloc_idx_o] <= alloc_out_i && alloc_entry_i.needs_slot;
+        sent_q[alloc_idx_o] <= 1'b0;
+        err_q[alloc_idx_o] <= 1'b0;
+        if (!hazard_set_i || (hazard_set_idx_i != alloc_idx_o)) hazard_q[alloc_idx_o] <= 1'b0;
+        bank_wait_q[alloc_idx_o] <= (alloc_out_i && (alloc_entry_i.kind == MISS_FENCE)) ? '1 : '0;
+      end
+    end
+  end
+
+  // Waiter table
+  logic [WaiterEntries-1:0] waiter_free_vec;
+  logic [WaiterEntries-1:0] waiter_match_vec;
+  logic [WaiterIdxW-1:0]    waiter_alloc_idx;
+  logic [WaiterIdxW-1:0]    waiter_replay_idx;
+
+  always_comb begin
+    waiter_alloc_idx = '0;
+    waiter_replay_idx = '0;
+    for (int i = WaiterEntries - 1; i >= 0; i--) begin
+      waiter_free_vec[i] = !waiter_valid_q[i];
+      waiter_match_vec[i] = waiter_valid_q[i] && (waiter_entry_q[i] == replay_idx_i);
+      if (waiter_free_vec[i]) waiter_alloc_idx = WaiterIdxW'(i);
+      if (waiter_match_vec[i]) waiter_replay_idx = WaiterIdxW'(i);
+    end
+  end
+
+  assign waiter_free_o = (waiter_free_vec != '0);
+  assign replay_found_o = (waiter_match_vec != '0);
+  assign replay_tag_o = waiter_tag_q[waiter_replay_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_valid_q <= '0;
+      for (int unsigned i = 0; i < WaiterEntries; i++) begin
+        waiter_entry_q[i] <= '0;
+        waiter_tag_q[i]   <= '0;
+      end
+    end else begin
+      if (replay_take_i) waiter_valid_q[waiter_replay_idx] <= 1'b0;
+      if (join_i) begin
+        waiter_valid_q[waiter_alloc_idx] <= 1'b1;
+        waiter_entry_q[waiter_alloc_idx] <= join_idx_i;
+        waiter_tag_q[waiter_alloc_idx]   <= join_tag_i;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < MissEntries; i++) begin : g_view
+    assign entry_o[i] = entry_q[i];
+  end
+
+  assign no_install_o = no_install_q;
+  assign hazard_o = hazard_q;
+  assign err_o = err_q;
+  assign sent_o = sent_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MissEntries; i++) out_o[i] = (state_q[i] == MISS_OUT);
+  end
+
+`ifndef SYNTHESIS
+  joinable_unique_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(joinable_vec));
+  alloc_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> (free_vec != '0));
+  slots_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slots_used_q) <= SyncSlots);
+  slot_take_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_take |-> slot_free_o || slot_give);
+  join_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) join_i |-> waiter_free_o);
+  join_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      join_i |-> read_vec[join_idx_i] && !no_install_q[join_idx_i]);
+  pick_take_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o);
+  fill_out_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_i |-> (state_q[fill_idx_i] == MISS_OUT) && (entry_q[fill_idx_i].kind != MISS_FENCE));
+  fence_out_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fence_rsp_i |-> (state_q[fence_idx_i] == MISS_OUT) && (entry_q[fence_idx_i].kind == MISS_FENCE)
+      && bank_wait_q[fence_idx_i][fence_bank_i]);
+  retire_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> !free_vec[retire_idx_i]);
+  fill_done_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_done_i |-> (state_q[fill_done_idx_i] == MISS_FILL) && (entry_q[fill_done_idx_i].kind == MISS_READ));
+  retire_not_fill_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_i && fill_done_i |-> (retire_idx_i != fill_done_idx_i));
+  replay_take_found_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_take_i |-> replay_found_o);
+
+  for (genvar w = 0; w < WaiterEntries; w++) begin : g_waiter_assert
+    waiter_owner_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        waiter_valid_q[w] |-> read_vec[waiter_entry_q[w]]);
+  end
+`endif
+
+endmodule

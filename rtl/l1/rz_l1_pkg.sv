@@ -1,0 +1,95 @@
+// L1 data cache sizes and internal types
+package rz_l1_pkg;
+  import rz_pkg::*;
+
+  // Array geometry
+  localparam int unsigned L1Sets = 64;
+  localparam int unsigned L1Ways = 4;
+  localparam int unsigned SetW = 6;
+  localparam int unsigned WayW = 2;
+  localparam int unsigned L1TagW = LineAddrW - SetW;
+
+  // Buffers
+  localparam int unsigned WcbEntries = 16;
+  localparam int unsigned WcbIdxW = 4;
+  localparam int unsigned MissEntries = 32;
+  localparam int unsigned MissIdxW = 5;
+  localparam int unsigned MissCountW = MissIdxW + 1;
+  localparam int unsigned WaiterEntries = 16;
+  localparam int unsigned WaiterIdxW = 4;
+  localparam int unsigned AgeW = 16;
+
+  // Every queued descriptor names a miss entry or a WCB entry that no other
+  // descriptor names, so a bank queue never holds more than both tables.
+  localparam int unsigned NormalQueueDepth = MissEntries + WcbEntries;
+  localparam int unsigned DrainQueueDepth = WcbEntries;
+
+  typedef logic [LineAddrW-1:0] line_t;
+
+  typedef enum logic [2:0] {
+    WCB_FREE     = 3'd0,
+    WCB_OPEN     = 3'd1,
+    WCB_QUEUED_N = 3'd2,
+    WCB_QUEUED_R = 3'd3,
+    WCB_SENT_N   = 3'd4,
+    WCB_SENT_R   = 3'd5
+  } wcb_state_e;
+
+  typedef enum logic [1:0] {
+    MISS_READ   = 2'd0,
+    MISS_ATOMIC = 2'd1,
+    MISS_FENCE  = 2'd2
+  } miss_kind_e;
+
+  typedef enum logic [2:0] {
+    MISS_FREE = 3'd0,
+    MISS_WAIT = 3'd1,
+    MISS_OUT  = 3'd2,
+    MISS_FILL = 3'd3,
+    MISS_DONE = 3'd4
+  } miss_state_e;
+
+  typedef enum logic [2:0] {
+    OP_LOAD    = 3'd0,
+    OP_STORE   = 3'd1,
+    OP_ATOMIC  = 3'd2,
+    OP_FENCE   = 3'd3,
+    OP_INSTALL = 3'd4,
+    OP_REPLAY  = 3'd5,
+    OP_RESPOND = 3'd6
+  } l1_op_e;
+
+  // Static part of a miss entry, written once at allocation
+  typedef struct packed {
+    miss_kind_e       kind;
+    logic [AddrW-1:0] addr;
+    logic [TagW-1:0]  tag;
+    rz_amo_e          amo;
+    logic             size64;
+    logic [WordW-1:0] operand;
+    logic [WordW-1:0] compare;
+    rz_order_e        order;
+    rz_scope_e        scope;
+    logic             wait_drain;
+    logic             needs_slot;
+    logic             bank_part;
+  } miss_entry_t;
+
+  // Bank queue descriptor: an optional WCB line to send first, then an
+  // optional request from the miss table
+  typedef struct packed {
+    logic                write_valid;
+    logic [WcbIdxW-1:0]  wcb_idx;
+    logic                req_valid;
+    logic [MissIdxW-1:0] miss_idx;
+  } issue_desc_t;
+
+  // Fill buffer record of a read or atomic response
+  typedef struct packed {
+    logic                atomic;
+    logic [MissIdxW-1:0] miss_idx;
+    logic                err;
+    logic                inval;
+  } fill_rec_t;
+
+endpackage

@@ -1,0 +1,298 @@
+// L1 write-combining buffer
+// Stores merge by line into an open entry. An entry is closed when it is
+// queued for the network and stays allocated until the bank acknowledges it,
+// so the entry index is also the write id and the drain engine can wait on
+// entries alone. A closed entry takes no merges, which keeps a queued write
+// from picking up stores that arrived after a load queued behind it.
+module rz_l1_wcb
+  import rz_pkg::*;
+  import rz_l1_pkg::*;
+#(
+    parameter int unsigned NumBanks = 8,
+    localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+
+    // Store from the pipeline
+    input  logic                    store_i,
+    input  line_t                   store_line_i,
+    input  logic [LineBytes-1:0]    store_mask_i,
+    input  logic [LineW-1:0]        store_data_i,
+    output logic                    free_o,
+
+    // Lookup of the line in the tag stage
+    input  line_t                   s1_line_i,
+    output logic                    s1_open_hit_o,
+    output logic [WcbIdxW-1:0]      s1_open_idx_o,
+    output logic                    s1_reserved_hit_o,
+    output logic [WcbIdxW-1:0]      s1_reserved_idx_o,
+
+    // Lookup of the line being queued from the side
+    input  line_t                   side_line_i,
+    output logic                    side_open_hit_o,
+    output logic [WcbIdxW-1:0]      side_open_idx_o,
+    output logic                    side_reserved_hit_o,
+    output logic [WcbIdxW-1:0]      side_reserved_idx_o,
+    output logic                    side_normal_hit_o,
+
+    // Entry to drain next
+    input  logic [4:0]              cfg_high_water_i,
+    input  logic [15:0]             cfg_age_limit_i,
+    output logic                    pick_valid_o,
+    output logic [WcbIdxW-1:0]      pick_idx_o,
+
+    // Close an open entry into a bank queue
+    input  logic                    close_i,
+    input  logic [WcbIdxW-1:0]      close_idx_i,
+    input  logic                    close_reserved_i,
+    input  logic                    close_drain_i,
+    input  logic                    close_hazard_i,
+    input  logic [WcbIdxW-1:0]      close_hazard_idx_i,
+
+    // Sent on the network
+    input  logic                    send_i,
+    input  logic [WcbIdxW-1:0]      send_idx_i,
+    input  logic                    send_reserved_i,
+
+    // Acknowledged by the bank
+    input  logic                    ack_i,
+    input  logic [WcbIdxW-1:0]      ack_idx_i,
+
+    // Drain snapshot
+    input  logic                    snapshot_i,
+    output logic                    snap_any_o,
+
+    // Entry view
+    output wcb_state_e              state_o    [WcbEntries],
+    output line_t                   line_o     [WcbEntries],
+    output logic [LineBytes-1:0]    mask_o     [WcbEntries],
+    output logic [LineW-1:0]        data_o     [WcbEntries],
+    output logic [WcbEntries-1:0]   snap_o,
+    output logic [WcbEntries-1:0]   drain_line_o,
+    output logic [WcbEntries-1:0]   hazard_o,
+    output logic [NumBanks-1:0]     bank_busy_o
+);
+
+  wcb_state_e           state_q       [WcbEntries];
+  line_t                line_q        [WcbEntries];
+  logic [LineBytes-1:0] mask_q        [WcbEntries];
+  logic [LineW-1:0]     data_q        [WcbEntries];
+  logic [AgeW-1:0]      age_q         [WcbEntries];
+  logic [WcbEntries-1:0] snap_q;
+  logic [WcbEntries-1:0] drain_line_q;
+  logic [WcbEntries-1:0] hazard_q;
+  logic [WcbIdxW-1:0]   hazard_idx_q  [WcbEntries];
+
+  function automatic logic [BankW-1:0] slot_bank_of(logic [BankW-1:0] low_bits);
+    return (NumBanks > 1) ? low_bits : '0;
+  endfunction
+
+  function automatic logic is_reserved(wcb_state_e state);
+    return (state == WCB_QUEUED_R) || (state == WCB_SENT_R);
+  endfunction
+
+  function automatic logic is_normal(wcb_state_e state);
+    return (state == WCB_QUEUED_N) || (state == WCB_SENT_N);
+  endfunction
+
+  // Line lookups
+  logic [WcbEntries-1:0] free_vec;
+  logic [WcbEntries-1:0] open_vec;
+  logic [WcbEntries-1:0] store_open_vec;
+  logic [WcbEntries-1:0] s1_open_vec;
+  logic [WcbEntries-1:0] s1_reserved_vec;
+  logic [WcbEntries-1:0] side_open_vec;
+  logic [WcbEntries-1:0] side_reserved_vec;
+  logic [WcbEntries-1:0] side_normal_vec;
+  logic [WcbEntries-1:0] aged_vec;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WcbEntries; i++) begin
+      free_vec[i] = (state_q[i] == WCB_FREE);
+      open_vec[i] = (state_q[i] == WCB_OPEN);
+      store_open_vec[i] = open_vec[i] && (line_q[i] == store_line_i);
+      s1_open_vec[i] = open_vec[i] && (line_q[i] == s1_line_i);
+      s1_reserved_vec[i] = is_reserved(state_q[i]) && (line_q[i] == s1_line_i);
+      side_open_vec[i] = open_vec[i] && (line_q[i] == side_line_i);
+      side_reserved_vec[i] = is_reserved(state_q[i]) && (line_q[i] == side_line_i);
+      side_normal_vec[i] = is_normal(state_q[i]) && (line_q[i] == side_line_i);
+      aged_vec[i] = open_vec[i] && (age_q[i] > cfg_age_limit_i);
+    end
+  end
+
+  function automatic logic [WcbIdxW-1:0] first_index(logic [WcbEntries-1:0] vec);
+    logic [WcbIdxW-1:0] index;
+    index = '0;
+    for (int position = WcbEntries - 1; position >= 0; position--) begin
+      if (vec[position]) index = WcbIdxW'(position);
+    end
+    return index;
+  endfunction
+
+  assign free_o = (free_vec != '0);
+  assign s1_open_hit_o = (s1_open_vec != '0);
+  assign s1_open_idx_o = first_index(s1_open_vec);
+  assign s1_reserved_hit_o = (s1_reserved_vec != '0);
+  assign s1_reserved_idx_o = first_index(s1_reserved_vec);
+  assign side_open_hit_o = (side_open_vec != '0);
+  assign side_open_idx_o = first_index(side_open_vec);
+  assign side_reserved_hit_o = (side_reserved_vec != '0);
+  assign side_reserved_idx_o = first_index(side_reserved_vec);
+  assign side_normal_hit_o = (side_normal_vec != '0);
+
+  // Drain pick: snapshot lines first, then lines past the age limit, then
+  // any open line while the buffer is above the high-water mark
+  logic [WcbIdxW:0]      open_count;
+  logic [WcbEntries-1:0] snap_open_vec;
+  logic                  over_high_water;
+
+  always_comb begin
+    open_count = '0;
+    for (int unsigned i = 0; i < WcbEntries; i++) begin
+      open_count = open_count + (WcbIdxW + 1)'(open_vec[i]);
+    end
+  end
+
+  assign snap_open_vec = snap_q & open_vec;
+  assign over_high_water = (5'(open_count) > cfg_high_water_i);
+
+  always_comb begin
+    pick_valid_o = 1'b1;
+    if (snap_open_vec != '0) pick_idx_o = first_index(snap_open_vec);
+    else if (aged_vec != '0) pick_idx_o = first_index(aged_vec);
+    else begin
+      pick_idx_o = first_index(open_vec);
+      pick_valid_o = over_high_water && (open_vec != '0);
+    end
+  end
+
+  // Store target: merge into the open entry of the line, else the first free one
+  logic                 store_merge;
+  logic [WcbIdxW-1:0]   store_idx;
+
+  assign store_merge = (store_open_vec != '0);
+  assign store_idx = store_merge ? first_index(store_open_vec) : first_index(free_vec);
+
+  // Entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < WcbEntries; i++) begin
+        state_q[i]      <= WCB_FREE;
+        line_q[i]       <= '0;
+        mask_q[i]       <= '0;
+        age_q[i]        <= '0;
+        hazard_idx_q[i] <= '0;
+      end
+      snap_q       <= '0;
+      drain_line_q <= '0;
+      hazard_q     <= '0;
+    end else begin
+      for (int unsigned i = 0; i < WcbEntries; i++) begin
+        if (open_vec[i] && (age_q[i] != '1)) age_q[i] <= age_q[i] + 1'b1;
+        if (ack_i && hazard_q[i] && (hazard_idx_q[i] == ack_idx_i)) hazard_q[i] <= 1'b0;
+      end
+
+      if (snapshot_i) snap_q <= ~free_vec;
+
+      if (store_i) begin
+        if (store_merge) begin
+          mask_q[store_idx] <= mask_q[store_idx] | store_mask_i;
+        end else begin
+          state_q[store_idx] <= WCB_OPEN;
+          line_q[store_idx]  <= store_line_i;
+          mask_q[store_idx]  <= store_mask_i;
+          age_q[store_idx]   <= '0;
+          hazard_q[store_idx] <= 1'b0;
+        end
+      end
+
+      if (close_i) begin
+        state_q[close_idx_i] <= close_reserved_i ? WCB_QUEUED_R : WCB_QUEUED_N;
+        hazard_q[close_idx_i] <= close_hazard_i;
+        drain_line_q[close_idx_i] <= close_drain_i;
+        hazard_idx_q[close_idx_i] <= close_hazard_idx_i;
+      end
+
+      if (send_i) begin
+        state_q[send_idx_i] <= send_reserved_i ? WCB_SENT_R : WCB_SENT_N;
+      end
+
+      if (ack_i) begin
+        state_q[ack_idx_i] <= WCB_FREE;
+        snap_q[ack_idx_i]  <= 1'b0;
+        hazard_q[ack_idx_i] <= 1'b0;
+      end
+    end
+  end
+
+  // Line data has no reset, because only allocated entries are read.
+  always_ff @(posedge clk_i) begin
+    if (store_i) begin
+      for (int unsigned byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
+        if (store_mask_i[byte_idx]) data_q[store_idx][8*byte_idx+:8] <= store_data_i[8*byte_idx+:8];
+      end
+    end
+  end
+
+  // Normal-lane writes that are not drain lines
+  always_comb begin
+    bank_busy_o = '0;
+    for (int unsigned i = 0; i < WcbEntries; i++) begin
+      if (((state_q[i] == WCB_QUEUED_N) || (state_q[i] == WCB_SENT_N)) && !drain_line_q[i]) begin
+        bank_busy_o[slot_bank_of(line_q[i][BankW-1:0])] = 1'b1;
+      end
+    end
+  end
+
+  assign snap_any_o = (snap_q != '0);
+  assign snap_o = snap_q;
+  assign drain_line_o = drain_line_q;
+  assign hazard_o = hazard_q;
+
+  for (genvar i = 0; i < WcbEntries; i++) begin : g_view
+    assign state_o[i] = state_q[i];
+    assign line_o[i] = line_q[i];
+    assign mask_o[i] = mask_q[i];
+    assign data_o[i] = data_q[i];
+  end
+
+`ifndef SYNTHESIS
+  logic [WcbEntries-1:0] open_same_line[WcbEntries];
+
+  always_comb begin
+    for (int unsigned i = 0; i < WcbEntries; i++) begin
+      for (int unsigned j = 0; j < WcbEntries; j++) begin
+        open_same_line[i][j] = (i != j) && open_vec[i] && open_vec[j] && (line_q[i] == line_q[j]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < WcbEntries; i++) begin : g_assert
+    one_open_per_line_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) open_same_line[i] == '0);
+    hazard_target_reserved_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        hazard_q[i] && (state_q[i] != WCB_FREE) |-> is_reserved(state_q[hazard_idx_q[i]]));
+  end
+
+  store_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_i |-> store_merge || free_o);
+  reserved_is_drain_line_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_i && close_reserved_i |-> close_drain_i);
+  close_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_i |-> open_vec[close_idx_i]);
+  send_queued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_i |-> (state_q[send_idx_i] == WCB_QUEUED_N) || (state_q[send_idx_i] == WCB_QUEUED_R));
+  reserved_send_from_reserved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_i && send_reserved_i |-> (state_q[send_idx_i] == WCB_QUEUED_R));
+  ack_sent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_i |-> (state_q[ack_idx_i] == WCB_SENT_N) || (state_q[ack_idx_i] == WCB_SENT_R));
+  one_reserved_per_line_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(side_reserved_vec));
+`endif
+
+endmodule
