@@ -424,8 +424,9 @@ APB4 control port
 The APB4 slave has a 12-bit address, 32-bit data and no wait states.
 ``PSTRB`` selects the bytes a write changes. A write with ``PPROT[0]`` low
 (unprivileged) is refused with ``PSLVERR`` and changes nothing, and a read is
-allowed at any ``PPROT``. An unmapped offset answers ``PSLVERR``, reads zero
-and changes nothing. The C header ``sw/rz_scc_regs.h`` gives the same map.
+allowed at any ``PPROT``. An unmapped or misaligned offset answers
+``PSLVERR``, reads zero and changes nothing. A write to a read-only register
+is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` gives the same map.
 
 .. list-table::
    :header-rows: 1
@@ -486,7 +487,10 @@ and changes nothing. The C header ``sw/rz_scc_regs.h`` gives the same map.
      - [0] ``AXI_RD``, [1] ``AXI_WR``, [2] ``ATOMIC``
 
 The first error is captured when ``ERR_STATUS[2:0]`` is zero. Later errors
-set their own bit and ``MULTI`` and leave the capture alone. When several
+set their own bit and ``MULTI`` and leave the capture alone. The capture
+fields and ``ERR_ADDR`` read zero while ``ERR_STATUS[2:0]`` is zero. An error
+that arrives in the same cycle as a write-one-to-clear of its bit leaves the
+bit set. When several
 errors arrive in one cycle, AXI read errors win over AXI write errors, which
 win over atomic errors, and a lower port or bank index wins within a kind.
 ``irq_o`` is high while ``ERR_STATUS[2:0] & IRQ_ENABLE[2:0]`` is not zero.

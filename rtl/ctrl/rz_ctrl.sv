@@ -1,3 +1,7 @@
+// APB4 register block of Rizhao-SCC. Every access completes in its access
+// phase. It holds the build identification, the WCB configuration that goes
+// to every L1, and a sticky error status that captures the first AXI or
+// atomic error with its address and source and raises irq_o when enabled.
 module rz_ctrl
   import rz_pkg::*;
 #(
@@ -7,17 +11,20 @@ module rz_ctrl
     localparam int unsigned NumBanks = Cfg.num_banks,
     localparam int unsigned NumPorts = rz_num_ports(Cfg)
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input logic clk_i,
+    // Assertions read rst_ni, which lint takes for a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // APB4 slave
-    input  apb_req_t            apb_req_i,
-    output apb_rsp_t            apb_rsp_o,
-    output logic                irq_o,
+    input  apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output logic     irq_o,
 
     // Configuration
-    output logic [4:0]          cfg_wcb_high_water_o,
-    output logic [15:0]         cfg_wcb_age_limit_o,
+    output logic [ 4:0] cfg_wcb_high_water_o,
+    output logic [15:0] cfg_wcb_age_limit_o,
 
     // Error sources
     input  logic [NumPorts-1:0] port_rd_err_valid_i,
@@ -28,5 +35,225 @@ module rz_ctrl
     input  logic [AddrW-1:0]    bank_err_addr_i [NumBanks],
     input  logic [CuIdW-1:0]    bank_err_cu_i   [NumBanks]
 );
+
+  // Register offsets
+  localparam logic [ApbAddrW-1:0] IdOffset = 12'h000;
+  localparam logic [ApbAddrW-1:0] VersionOffset = 12'h004;
+  localparam logic [ApbAddrW-1:0] Build0Offset = 12'h008;
+  localparam logic [ApbAddrW-1:0] Build1Offset = 12'h00C;
+  localparam logic [ApbAddrW-1:0] WcbCtrlOffset = 12'h010;
+  localparam logic [ApbAddrW-1:0] ErrStatusOffset = 12'h020;
+  localparam logic [ApbAddrW-1:0] ErrAddrLoOffset = 12'h024;
+  localparam logic [ApbAddrW-1:0] ErrAddrHiOffset = 12'h028;
+  localparam logic [ApbAddrW-1:0] IrqEnableOffset = 12'h02C;
+
+  // Constant registers
+  localparam logic [31:0] IdValue = 32'h525A_5343;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] Build0Value = {
+    8'(Cfg.xbar_depth), 8'(Cfg.sync_slots), 8'(Cfg.num_banks), 8'(Cfg.num_cu)
+  };
+  localparam logic [31:0] Build1Value = {8'(Cfg.addr_w), 8'(Cfg.wbq_depth), 16'(Cfg.det_entries)};
+
+  // Reset values and limits
+  localparam logic [4:0] HighWaterReset = 5'd12;
+  localparam logic [4:0] HighWaterMax = 5'd16;
+  localparam logic [15:0] AgeLimitReset = 16'd1024;
+
+  // Error sources, in capture priority order
+  localparam int unsigned NumSources = 2 * NumPorts + NumBanks;
+  localparam int unsigned SourceW = $clog2(NumSources);
+  localparam int unsigned ErrRead = 0;
+  localparam int unsigned ErrWrite = 1;
+  localparam int unsigned ErrAtomic = 2;
+  localparam int unsigned ErrMulti = 3;
+
+  logic                  active_q;
+  logic                  access;
+  logic                  write_ok;
+  logic                  mapped;
+  logic [          31:0] read_data;
+
+  logic [           4:0] high_water_q;
+  logic [          15:0] age_limit_q;
+  logic [           2:0] irq_enable_q;
+
+  logic [           3:0] status_q;
+  logic [           2:0] capture_port_q;
+  logic [           2:0] capture_bank_q;
+  logic [     CuIdW-1:0] capture_cu_q;
+  logic [     AddrW-1:0] capture_addr_q;
+  logic                  capture_valid;
+
+  logic [NumSources-1:0] source_valid;
+  logic [     AddrW-1:0] source_addr    [NumSources];
+  logic [   SourceW-1:0] first_source;
+  logic                  any_error;
+  logic                  several_errors;
+  logic [           3:0] clear;
+  logic [           3:0] status_kept;
+  logic                  capture;
+
+  // Ready once out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  assign access = apb_req_i.psel && apb_req_i.penable && active_q;
+
+  // Read decode
+  assign capture_valid = (status_q[ErrAtomic:ErrRead] != '0);
+
+  always_comb begin
+    mapped = 1'b1;
+    read_data = '0;
+    unique case (apb_req_i.paddr)
+      IdOffset: read_data = IdValue;
+      VersionOffset: read_data = VersionValue;
+      Build0Offset: read_data = Build0Value;
+      Build1Offset: read_data = Build1Value;
+      WcbCtrlOffset: begin
+        read_data[4:0]   = high_water_q;
+        read_data[31:16] = age_limit_q;
+      end
+      ErrStatusOffset: begin
+        read_data[3:0] = status_q;
+        if (capture_valid) begin
+          read_data[10:8]  = capture_port_q;
+          read_data[18:16] = capture_bank_q;
+          read_data[27:24] = capture_cu_q;
+        end
+      end
+      ErrAddrLoOffset: if (capture_valid) read_data = capture_addr_q[31:0];
+      ErrAddrHiOffset: if (capture_valid) read_data[7:0] = capture_addr_q[AddrW-1:32];
+      IrqEnableOffset: read_data[2:0] = irq_enable_q;
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  // Unprivileged writes are refused and change nothing
+  assign write_ok = access && apb_req_i.pwrite && mapped && apb_req_i.pprot[0];
+
+  always_comb begin
+    apb_rsp_o = '0;
+    apb_rsp_o.pready = active_q;
+    apb_rsp_o.prdata = apb_req_i.pwrite ? '0 : read_data;
+    apb_rsp_o.pslverr = access && (!mapped || (apb_req_i.pwrite && !apb_req_i.pprot[0]));
+  end
+
+  // Configuration registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_water_q <= HighWaterReset;
+      age_limit_q  <= AgeLimitReset;
+      irq_enable_q <= '0;
+    end else if (write_ok) begin
+      if (apb_req_i.paddr == WcbCtrlOffset) begin
+        if (apb_req_i.pstrb[0]) high_water_q <= apb_req_i.pwdata[4:0];
+        if (apb_req_i.pstrb[2]) age_limit_q[7:0] <= apb_req_i.pwdata[23:16];
+        if (apb_req_i.pstrb[3]) age_limit_q[15:8] <= apb_req_i.pwdata[31:24];
+      end
+      if (apb_req_i.paddr == IrqEnableOffset && apb_req_i.pstrb[0]) begin
+        irq_enable_q <= apb_req_i.pwdata[2:0];
+      end
+    end
+  end
+
+  assign cfg_wcb_high_water_o = (high_water_q > HighWaterMax) ? HighWaterMax : high_water_q;
+  assign cfg_wcb_age_limit_o  = age_limit_q;
+
+  // Error sources
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      source_valid[port] = port_rd_err_valid_i[port];
+      source_addr[port] = port_rd_err_addr_i[port];
+      source_valid[NumPorts+port] = port_wr_err_valid_i[port];
+      source_addr[NumPorts+port] = port_wr_err_addr_i[port];
+    end
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      source_valid[2*NumPorts+bank] = bank_err_valid_i[bank];
+      source_addr[2*NumPorts+bank]  = bank_err_addr_i[bank];
+    end
+  end
+
+  always_comb begin
+    first_source = '0;
+    for (int source = NumSources - 1; source >= 0; source--) begin
+      if (source_valid[source]) first_source = SourceW'(source);
+    end
+  end
+
+  assign any_error = (source_valid != '0);
+  assign several_errors = (source_valid & (source_valid - 1'b1)) != '0;
+
+  // Status, W1C with new errors winning over the clear
+  assign clear = (write_ok && (apb_req_i.paddr == ErrStatusOffset) && apb_req_i.pstrb[0]) ?
+      apb_req_i.pwdata[3:0] : 4'b0000;
+  assign status_kept = status_q & ~clear;
+  assign capture = any_error && (status_kept[ErrAtomic:ErrRead] == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= '0;
+    end else begin
+      status_q[ErrRead] <= status_kept[ErrRead] || (port_rd_err_valid_i != '0);
+      status_q[ErrWrite] <= status_kept[ErrWrite] || (port_wr_err_valid_i != '0);
+      status_q[ErrAtomic] <= status_kept[ErrAtomic] || (bank_err_valid_i != '0);
+      status_q[ErrMulti] <= status_kept[ErrMulti] || (any_error && !capture)
+          || (capture && several_errors);
+    end
+  end
+
+  // First error capture
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_port_q <= '0;
+      capture_bank_q <= '0;
+      capture_cu_q   <= '0;
+      capture_addr_q <= '0;
+    end else if (capture) begin
+      capture_addr_q <= source_addr[first_source];
+      capture_port_q <= '0;
+      capture_bank_q <= '0;
+      capture_cu_q   <= '0;
+      if (32'(first_source) < NumPorts) begin
+        capture_port_q <= 3'(first_source);
+      end else if (32'(first_source) < 2 * NumPorts) begin
+        capture_port_q <= 3'(32'(first_source) - NumPorts);
+      end else begin
+        capture_bank_q <= 3'(32'(first_source) - 2 * NumPorts);
+        capture_cu_q   <= bank_err_cu_i[32'(first_source)-2*NumPorts];
+      end
+    end
+  end
+
+  assign irq_o = (status_q[ErrAtomic:ErrRead] & irq_enable_q) != '0;
+
+`ifndef SYNTHESIS
+  zero_wait_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && apb_req_i.penable |-> apb_rsp_o.pready);
+  setup_before_access_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable
+      && $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ));
+  capture_when_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capture |-> (status_kept[ErrAtomic:ErrRead] == '0));
+  multi_needs_error_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      any_error |=> (status_q[ErrAtomic:ErrRead] != '0));
+  high_water_out_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wcb_high_water_o <= HighWaterMax);
+`endif
+
+  if (NumPorts > 8 || NumBanks > 8) begin : g_bad_build
+    $error("rz_ctrl reports at most eight ports and eight banks");
+  end
 
 endmodule

@@ -1,1 +1,4 @@
+rtl/mem/rz_mem_owt.sv
+rtl/mem/rz_mem_wbq.sv
+rtl/mem/rz_mem_rd.sv
 rtl/mem/rz_mem_port.sv

@@ -1,0 +1,335 @@
+/* Register-map test for rz_ctrl: operation list and reference model */
+#include <stdint.h>
+#include <stdio.h>
+
+#include "svdpi.h"
+#include "sw/rz_scc_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Default build, from the configuration table */
+#define NUM_CU 16u
+#define NUM_BANKS 8u
+#define NUM_PORTS 4u
+#define SYNC_SLOTS 4u
+#define XBAR_DEPTH 2u
+#define DET_ENTRIES 256u
+#define WBQ_DEPTH 16u
+#define ADDR_W 40u
+#define NUM_SOURCES (2u * NUM_PORTS + NUM_BANKS)
+
+enum { OP_READ = 0, OP_WRITE = 1, OP_ERROR = 2, OP_RESET = 3, OP_DONE = 4 };
+
+typedef struct {
+  int kind;
+  uint32_t addr;
+  uint32_t data;
+  uint32_t strb;
+  uint32_t prot;
+  uint32_t sources; /* error sources pulsed in the access cycle */
+} op_t;
+
+/* Model state */
+static uint32_t wcb_ctrl;
+static uint32_t irq_enable;
+static uint32_t status;
+static uint32_t capture_port;
+static uint32_t capture_bank;
+static uint32_t capture_cu;
+static uint64_t capture_addr;
+
+static op_t pending;
+static int failures;
+static int checks;
+static int step;
+static int random_left;
+static uint32_t lfsr = 0x1234567u;
+
+static uint32_t next_random(void) {
+  lfsr ^= lfsr << 13;
+  lfsr ^= lfsr >> 17;
+  lfsr ^= lfsr << 5;
+  return lfsr;
+}
+
+/* Address and CU that source s reports, shared with the testbench */
+uint64_t rz_ctrl_source_addr(int source) {
+  return 0x9A00000040ull + ((uint64_t)source << 12) + ((uint64_t)step << 6);
+}
+
+int rz_ctrl_source_cu(int source) { return (source * 7 + step) & 15; }
+
+static void model_reset(void) {
+  wcb_ctrl = RZ_SCC_WCB_CTRL_RESET;
+  irq_enable = RZ_SCC_IRQ_ENABLE_RESET;
+  status = RZ_SCC_ERR_STATUS_RESET;
+  capture_port = 0;
+  capture_bank = 0;
+  capture_cu = 0;
+  capture_addr = 0;
+}
+
+static int mapped(uint32_t addr) {
+  switch (addr) {
+    case RZ_SCC_ID_OFFSET:
+    case RZ_SCC_VERSION_OFFSET:
+    case RZ_SCC_BUILD0_OFFSET:
+    case RZ_SCC_BUILD1_OFFSET:
+    case RZ_SCC_WCB_CTRL_OFFSET:
+    case RZ_SCC_ERR_STATUS_OFFSET:
+    case RZ_SCC_ERR_ADDR_LO_OFFSET:
+    case RZ_SCC_ERR_ADDR_HI_OFFSET:
+    case RZ_SCC_IRQ_ENABLE_OFFSET:
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+static uint32_t byte_mask(uint32_t strb) {
+  uint32_t mask = 0;
+  for (int byte = 0; byte < 4; byte++) {
+    if (strb & (1u << byte)) mask |= 0xFFu << (8 * byte);
+  }
+  return mask;
+}
+
+static uint32_t model_read(uint32_t addr) {
+  int valid = (status & 7u) != 0;
+  switch (addr) {
+    case RZ_SCC_ID_OFFSET:
+      return RZ_SCC_ID_RESET;
+    case RZ_SCC_VERSION_OFFSET:
+      return RZ_SCC_VERSION_RESET;
+    case RZ_SCC_BUILD0_OFFSET:
+      return (NUM_CU << RZ_SCC_BUILD0_NUM_CU_SHIFT) | (NUM_BANKS << RZ_SCC_BUILD0_NUM_BANKS_SHIFT) |
+             (SYNC_SLOTS << RZ_SCC_BUILD0_SYNC_SLOTS_SHIFT) |
+             (XBAR_DEPTH << RZ_SCC_BUILD0_XBAR_DEPTH_SHIFT);
+    case RZ_SCC_BUILD1_OFFSET:
+      return (DET_ENTRIES << RZ_SCC_BUILD1_DET_ENTRIES_SHIFT) |
+             (WBQ_DEPTH << RZ_SCC_BUILD1_WBQ_DEPTH_SHIFT) | (ADDR_W << RZ_SCC_BUILD1_ADDR_W_SHIFT);
+    case RZ_SCC_WCB_CTRL_OFFSET:
+      return wcb_ctrl;
+    case RZ_SCC_ERR_STATUS_OFFSET:
+      return status | (valid ? (capture_port << RZ_SCC_ERR_STATUS_PORT_SHIFT) |
+                                   (capture_bank << RZ_SCC_ERR_STATUS_BANK_SHIFT) |
+                                   (capture_cu << RZ_SCC_ERR_STATUS_CU_SHIFT)
+                             : 0u);
+    case RZ_SCC_ERR_ADDR_LO_OFFSET:
+      return valid ? (uint32_t)capture_addr : 0u;
+    case RZ_SCC_ERR_ADDR_HI_OFFSET:
+      return valid ? (uint32_t)(capture_addr >> 32) & RZ_SCC_ERR_ADDR_HI_ADDR_MASK : 0u;
+    case RZ_SCC_IRQ_ENABLE_OFFSET:
+      return irq_enable;
+    default:
+      return 0;
+  }
+}
+
+/* A write first, then the errors of the same cycle, which win over a clear */
+static void model_apply(const op_t *op) {
+  if (op->kind == OP_WRITE && mapped(op->addr) && (op->prot & 1u)) {
+    uint32_t mask = byte_mask(op->strb);
+    if (op->addr == RZ_SCC_WCB_CTRL_OFFSET) {
+      mask &= RZ_SCC_WCB_CTRL_HIGH_WATER_MASK | RZ_SCC_WCB_CTRL_AGE_LIMIT_MASK;
+      wcb_ctrl = (wcb_ctrl & ~mask) | (op->data & mask);
+    } else if (op->addr == RZ_SCC_IRQ_ENABLE_OFFSET) {
+      mask &= 7u;
+      irq_enable = (irq_enable & ~mask) | (op->data & mask);
+    } else if (op->addr == RZ_SCC_ERR_STATUS_OFFSET) {
+      status &= ~(op->data & mask & RZ_SCC_ERR_STATUS_W1C_MASK);
+    }
+  }
+  if (op->sources != 0) {
+    uint32_t rd = op->sources & ((1u << NUM_PORTS) - 1u);
+    uint32_t wr = (op->sources >> NUM_PORTS) & ((1u << NUM_PORTS) - 1u);
+    uint32_t amo = op->sources >> (2u * NUM_PORTS);
+    int several = (op->sources & (op->sources - 1u)) != 0;
+    if ((status & 7u) == 0) {
+      int first = 0;
+      while (!(op->sources & (1u << first))) first++;
+      capture_addr = rz_ctrl_source_addr(first) & ((1ull << ADDR_W) - 1u);
+      capture_port = 0;
+      capture_bank = 0;
+      capture_cu = 0;
+      if ((uint32_t)first < 2u * NUM_PORTS) {
+        capture_port = (uint32_t)first % NUM_PORTS;
+      } else {
+        capture_bank = (uint32_t)first - 2u * NUM_PORTS;
+        capture_cu = (uint32_t)rz_ctrl_source_cu(first);
+      }
+      if (several) status |= RZ_SCC_ERR_STATUS_MULTI_MASK;
+    } else {
+      status |= RZ_SCC_ERR_STATUS_MULTI_MASK;
+    }
+    if (rd) status |= RZ_SCC_ERR_STATUS_RD_ERR_MASK;
+    if (wr) status |= RZ_SCC_ERR_STATUS_WR_ERR_MASK;
+    if (amo) status |= RZ_SCC_ERR_STATUS_AMO_ERR_MASK;
+  }
+}
+
+static op_t make(int kind, uint32_t addr, uint32_t data, uint32_t strb, uint32_t prot,
+                 uint32_t sources) {
+  op_t op;
+  op.kind = kind;
+  op.addr = addr;
+  op.data = data;
+  op.strb = strb;
+  op.prot = prot;
+  op.sources = sources;
+  return op;
+}
+
+#define RD(a) make(OP_READ, (a), 0, 0, 1, 0)
+#define WR(a, d) make(OP_WRITE, (a), (d), 0xF, 1, 0)
+#define WRS(a, d, s) make(OP_WRITE, (a), (d), (s), 1, 0)
+#define WRU(a, d) make(OP_WRITE, (a), (d), 0xF, 0, 0)
+#define ERR(s) make(OP_ERROR, 0, 0, 0, 0, (s))
+#define SRC_RD(p) (1u << (p))
+#define SRC_WR(p) (1u << (NUM_PORTS + (p)))
+#define SRC_AMO(b) (1u << (2u * NUM_PORTS + (b)))
+
+static const op_t directed[] = {
+    /* Reset values */
+    RD(RZ_SCC_ID_OFFSET), RD(RZ_SCC_VERSION_OFFSET), RD(RZ_SCC_BUILD0_OFFSET),
+    RD(RZ_SCC_BUILD1_OFFSET), RD(RZ_SCC_WCB_CTRL_OFFSET), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    RD(RZ_SCC_ERR_ADDR_LO_OFFSET), RD(RZ_SCC_ERR_ADDR_HI_OFFSET), RD(RZ_SCC_IRQ_ENABLE_OFFSET),
+    /* Unmapped and misaligned offsets */
+    RD(0x014), RD(0x018), RD(0x01C), RD(0x030), RD(0x034), RD(0x038), RD(0x03C), RD(0x040),
+    RD(0xFFC), RD(0x001), RD(0x026), WR(0x014, 1), WR(0x030, 1),
+    /* WCB_CTRL, strobes, clamping, privilege and read-only targets */
+    WR(RZ_SCC_WCB_CTRL_OFFSET, 0x0ABCFFF0), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    WRS(RZ_SCC_WCB_CTRL_OFFSET, 0xFFFF0003, 0x1), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    WRS(RZ_SCC_WCB_CTRL_OFFSET, 0x12340000, 0xC), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    WRS(RZ_SCC_WCB_CTRL_OFFSET, 0x56000000, 0x8), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    WR(RZ_SCC_WCB_CTRL_OFFSET, 0x0000001F), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    WR(RZ_SCC_WCB_CTRL_OFFSET, 0x00000011), WR(RZ_SCC_WCB_CTRL_OFFSET, 0x00000010),
+    WR(RZ_SCC_WCB_CTRL_OFFSET, 0x00000000), WRU(RZ_SCC_WCB_CTRL_OFFSET, 0x00200007),
+    RD(RZ_SCC_WCB_CTRL_OFFSET), WRS(RZ_SCC_WCB_CTRL_OFFSET, 0xFFFFFFFF, 0x0),
+    RD(RZ_SCC_WCB_CTRL_OFFSET), WR(RZ_SCC_ID_OFFSET, 0), RD(RZ_SCC_ID_OFFSET),
+    WR(RZ_SCC_BUILD0_OFFSET, 0), RD(RZ_SCC_BUILD0_OFFSET),
+    /* IRQ_ENABLE */
+    WR(RZ_SCC_IRQ_ENABLE_OFFSET, 0xFFFFFFFF), RD(RZ_SCC_IRQ_ENABLE_OFFSET),
+    WR(RZ_SCC_IRQ_ENABLE_OFFSET, 0), WRU(RZ_SCC_IRQ_ENABLE_OFFSET, 7),
+    RD(RZ_SCC_IRQ_ENABLE_OFFSET),
+    /* First error capture and later errors */
+    ERR(SRC_RD(2)), RD(RZ_SCC_ERR_STATUS_OFFSET), RD(RZ_SCC_ERR_ADDR_LO_OFFSET),
+    RD(RZ_SCC_ERR_ADDR_HI_OFFSET), WR(RZ_SCC_IRQ_ENABLE_OFFSET, 2), WR(RZ_SCC_IRQ_ENABLE_OFFSET, 1),
+    ERR(SRC_WR(1)), RD(RZ_SCC_ERR_STATUS_OFFSET), RD(RZ_SCC_ERR_ADDR_LO_OFFSET),
+    WRU(RZ_SCC_ERR_STATUS_OFFSET, 0xF), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    WRS(RZ_SCC_ERR_STATUS_OFFSET, 0x1, 0x2), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    WR(RZ_SCC_ERR_STATUS_OFFSET, 0x1), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    RD(RZ_SCC_ERR_ADDR_LO_OFFSET), WR(RZ_SCC_ERR_STATUS_OFFSET, 0xA),
+    RD(RZ_SCC_ERR_STATUS_OFFSET), RD(RZ_SCC_ERR_ADDR_LO_OFFSET), RD(RZ_SCC_ERR_ADDR_HI_OFFSET),
+    WR(RZ_SCC_IRQ_ENABLE_OFFSET, 4), ERR(SRC_AMO(5)), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    RD(RZ_SCC_ERR_ADDR_LO_OFFSET), RD(RZ_SCC_ERR_ADDR_HI_OFFSET), WR(RZ_SCC_ERR_STATUS_OFFSET, 0xF),
+    /* Several errors in one cycle, lowest source wins */
+    ERR(SRC_AMO(1) | SRC_WR(0) | SRC_RD(3)), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    RD(RZ_SCC_ERR_ADDR_LO_OFFSET), WR(RZ_SCC_ERR_STATUS_OFFSET, 0xF),
+    ERR(SRC_AMO(7) | SRC_WR(2)), RD(RZ_SCC_ERR_STATUS_OFFSET), WR(RZ_SCC_ERR_STATUS_OFFSET, 0xF),
+    ERR(SRC_AMO(6) | SRC_AMO(3)), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    /* A clear in the same cycle as a new error */
+    make(OP_WRITE, RZ_SCC_ERR_STATUS_OFFSET, 0xF, 0xF, 1, SRC_WR(3)), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    RD(RZ_SCC_ERR_ADDR_LO_OFFSET), make(OP_WRITE, RZ_SCC_ERR_STATUS_OFFSET, 0x2, 0x1, 1, SRC_RD(0)),
+    RD(RZ_SCC_ERR_STATUS_OFFSET), RD(RZ_SCC_ERR_ADDR_LO_OFFSET),
+    make(OP_WRITE, RZ_SCC_ERR_STATUS_OFFSET, 0xF, 0x1, 1, SRC_RD(1) | SRC_AMO(2)),
+    RD(RZ_SCC_ERR_STATUS_OFFSET), WR(RZ_SCC_ERR_STATUS_OFFSET, 0xF), RD(RZ_SCC_ERR_STATUS_OFFSET),
+    /* Reset in mid-sequence, then an access at once */
+    WR(RZ_SCC_IRQ_ENABLE_OFFSET, 7), WR(RZ_SCC_WCB_CTRL_OFFSET, 0x00050003),
+    make(OP_RESET, 0, 0, 0, 0, 0), RD(RZ_SCC_ERR_STATUS_OFFSET), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    RD(RZ_SCC_IRQ_ENABLE_OFFSET), make(OP_RESET, 0, 0, 0, 0, 0), WR(RZ_SCC_WCB_CTRL_OFFSET, 0x7),
+    RD(RZ_SCC_WCB_CTRL_OFFSET),
+};
+
+#define NUM_DIRECTED ((int)(sizeof(directed) / sizeof(directed[0])))
+#define NUM_RANDOM 2000
+
+static op_t random_op(void) {
+  static const uint32_t offsets[] = {
+      RZ_SCC_WCB_CTRL_OFFSET,    RZ_SCC_ERR_STATUS_OFFSET,  RZ_SCC_ERR_ADDR_LO_OFFSET,
+      RZ_SCC_ERR_ADDR_HI_OFFSET, RZ_SCC_IRQ_ENABLE_OFFSET,  RZ_SCC_ID_OFFSET,
+      RZ_SCC_BUILD1_OFFSET,      0x014u,                    0x034u};
+  uint32_t pick = next_random() % 100u;
+  uint32_t addr = offsets[next_random() % (sizeof(offsets) / sizeof(offsets[0]))];
+  uint32_t sources;
+  if (next_random() % 2u) sources = 1u << (next_random() % NUM_SOURCES);
+  else sources = next_random() & ((1u << NUM_SOURCES) - 1u);
+  if (pick < 40u) return make(OP_READ, addr, 0, 0, next_random() & 7u, 0);
+  if (pick < 80u) {
+    return make(OP_WRITE, addr, next_random(), next_random() & 0xFu, (next_random() % 5u) ? 1u : 0u,
+                (next_random() % 3u == 0) ? sources : 0);
+  }
+  if (pick < 99u) return make(OP_ERROR, 0, 0, 0, 0, sources ? sources : 1u);
+  return make(OP_RESET, 0, 0, 0, 0, 0);
+}
+
+/* Next operation for the testbench. Returns 0 when the list is done. */
+int rz_ctrl_next(int *kind, int *addr, int *data, int *strb, int *prot, int *sources) {
+  if (step < NUM_DIRECTED) {
+    pending = directed[step];
+  } else if (random_left > 0) {
+    pending = random_op();
+    random_left--;
+  } else {
+    return 0;
+  }
+  step++;
+  *kind = pending.kind;
+  *addr = (int)pending.addr;
+  *data = (int)pending.data;
+  *strb = (int)pending.strb;
+  *prot = (int)pending.prot;
+  *sources = (int)pending.sources;
+  return 1;
+}
+
+static void check(const char *what, uint32_t got, uint32_t expected) {
+  checks++;
+  if (got != expected) {
+    failures++;
+    if (failures <= 20) {
+      printf("ERROR step %d %s: op %d addr 0x%03x got 0x%08x expected 0x%08x\n", step, what,
+             pending.kind, pending.addr, got, expected);
+    }
+  }
+}
+
+/* Result of the pending operation, sampled in its access phase (rdata,
+ * slverr, waits) and after its last edge (irq and configuration outputs). */
+void rz_ctrl_result(int rdata, int slverr, int waits, int irq, int high_water, int age_limit) {
+  int is_access = pending.kind == OP_READ || pending.kind == OP_WRITE;
+  if (pending.kind == OP_RESET) model_reset();
+  if (is_access) {
+    int refused = !mapped(pending.addr) || (pending.kind == OP_WRITE && !(pending.prot & 1u));
+    check("pslverr", (uint32_t)slverr, (uint32_t)refused);
+    check("wait states", (uint32_t)waits, 0);
+    if (pending.kind == OP_READ && !refused) check("prdata", (uint32_t)rdata, model_read(pending.addr));
+  }
+  model_apply(&pending);
+  {
+    uint32_t high_water_reg = wcb_ctrl & RZ_SCC_WCB_CTRL_HIGH_WATER_MASK;
+    uint32_t active = high_water_reg > RZ_SCC_WCB_CTRL_HIGH_WATER_MAX ? RZ_SCC_WCB_CTRL_HIGH_WATER_MAX
+                                                                    : high_water_reg;
+    check("irq", (uint32_t)irq, (status & irq_enable & 7u) != 0);
+    check("high water", (uint32_t)high_water, active);
+    check("age limit", (uint32_t)age_limit, wcb_ctrl >> RZ_SCC_WCB_CTRL_AGE_LIMIT_SHIFT);
+  }
+}
+
+int rz_ctrl_failures(void) { return failures; }
+
+int rz_ctrl_checks(void) { return checks; }
+
+void rz_ctrl_start(void) {
+  model_reset();
+  step = 0;
+  random_left = NUM_RANDOM;
+  failures = 0;
+  checks = 0;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,192 @@
+// Unit testbench for rz_ctrl, driven by the operation list in rz_ctrl_test.c
+module tb_rz_ctrl;
+
+  import rz_pkg::*;
+
+  localparam rz_cfg_t Cfg = RzDefaultCfg;
+  localparam int unsigned NumBanks = Cfg.num_banks;
+  localparam int unsigned NumPorts = rz_num_ports(Cfg);
+  localparam int unsigned NumSources = 2 * NumPorts + NumBanks;
+
+  localparam int OpRead = 0;
+  localparam int OpWrite = 1;
+  localparam int OpError = 2;
+  localparam int OpReset = 3;
+
+  import "DPI-C" function void rz_ctrl_start();
+  import "DPI-C" function int rz_ctrl_next(
+    output int kind,
+    output int addr,
+    output int data,
+    output int strb,
+    output int prot,
+    output int sources
+  );
+  import "DPI-C" function void rz_ctrl_result(
+    input int rdata,
+    input int slverr,
+    input int waits,
+    input int irq,
+    input int high_water,
+    input int age_limit
+  );
+  import "DPI-C" function longint rz_ctrl_source_addr(input int source);
+  import "DPI-C" function int rz_ctrl_source_cu(input int source);
+  import "DPI-C" function int rz_ctrl_failures();
+  import "DPI-C" function int rz_ctrl_checks();
+
+  // Reset starts high so the flops see a falling edge
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  rz_apb_req_t                apb_req;
+  rz_apb_rsp_t                apb_rsp;
+  logic                       irq;
+  logic        [         4:0] high_water;
+  logic        [        15:0] age_limit;
+  logic        [NumPorts-1:0] port_rd_err_valid;
+  logic        [   AddrW-1:0] port_rd_err_addr  [NumPorts];
+  logic        [NumPorts-1:0] port_wr_err_valid;
+  logic        [   AddrW-1:0] port_wr_err_addr  [NumPorts];
+  logic        [NumBanks-1:0] bank_err_valid;
+  logic        [   AddrW-1:0] bank_err_addr     [NumBanks];
+  logic        [   CuIdW-1:0] bank_err_cu       [NumBanks];
+
+  rz_ctrl #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .apb_req_i           (apb_req),
+      .apb_rsp_o           (apb_rsp),
+      .irq_o               (irq),
+      .cfg_wcb_high_water_o(high_water),
+      .cfg_wcb_age_limit_o (age_limit),
+      .port_rd_err_valid_i (port_rd_err_valid),
+      .port_rd_err_addr_i  (port_rd_err_addr),
+      .port_wr_err_valid_i (port_wr_err_valid),
+      .port_wr_err_addr_i  (port_wr_err_addr),
+      .bank_err_valid_i    (bank_err_valid),
+      .bank_err_addr_i     (bank_err_addr),
+      .bank_err_cu_i       (bank_err_cu)
+  );
+
+  int unsigned operations = 0;
+  int unsigned resets = 0;
+  int unsigned quiet_failures = 0;
+
+  // Error inputs for one cycle
+  task automatic set_errors(int sources);
+    port_rd_err_valid = '0;
+    port_wr_err_valid = '0;
+    bank_err_valid = '0;
+    for (int source = 0; source < NumSources; source++) begin
+      logic [AddrW-1:0] addr = AddrW'(rz_ctrl_source_addr(source));
+      logic [CuIdW-1:0] cu = CuIdW'(rz_ctrl_source_cu(source));
+      if (source < NumPorts) begin
+        port_rd_err_valid[source] = sources[source];
+        port_rd_err_addr[source]  = addr;
+      end else if (source < 2 * NumPorts) begin
+        port_wr_err_valid[source-NumPorts] = sources[source];
+        port_wr_err_addr[source-NumPorts]  = addr;
+      end else begin
+        bank_err_valid[source-2*NumPorts] = sources[source];
+        bank_err_addr[source-2*NumPorts] = addr;
+        bank_err_cu[source-2*NumPorts] = cu;
+      end
+    end
+  endtask
+
+  task automatic apb_access(int kind, int addr, int data, int strb, int prot, int sources,
+                            output int rdata, output int slverr, output int waits);
+    // Setup phase
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = (kind == OpWrite);
+    apb_req.paddr = ApbAddrW'(addr);
+    apb_req.pwdata = data;
+    apb_req.pstrb = (kind == OpWrite) ? 4'(strb) : 4'b0000;
+    apb_req.pprot = 3'(prot);
+    @(posedge clk);
+    #1;
+    // Access phase, with the errors of this operation
+    apb_req.penable = 1'b1;
+    set_errors(sources);
+    waits = 0;
+    #3;
+    while (!apb_rsp.pready && waits < 8) begin
+      @(posedge clk);
+      #4;
+      waits++;
+    end
+    rdata  = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    @(posedge clk);
+    #1;
+    apb_req = '0;
+    set_errors(0);
+  endtask
+
+  // Nothing is accepted or reported in reset
+  always @(posedge clk) begin
+    if (!rst_n && (apb_rsp.pready || irq)) quiet_failures++;
+  end
+
+  initial begin
+    int kind;
+    int addr;
+    int data;
+    int strb;
+    int prot;
+    int sources;
+    int rdata;
+    int slverr;
+    int waits;
+
+    apb_req = '0;
+    set_errors(0);
+    rz_ctrl_start();
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    while (rz_ctrl_next(
+        kind, addr, data, strb, prot, sources
+    ) != 0) begin
+      rdata  = 0;
+      slverr = 0;
+      waits  = 0;
+      case (kind)
+        OpRead, OpWrite: apb_access(kind, addr, data, strb, prot, sources, rdata, slverr, waits);
+        OpError: begin
+          set_errors(sources);
+          @(posedge clk);
+          #1;
+          set_errors(0);
+        end
+        default: begin
+          // The next access starts in the first cycle after release
+          #2 rst_n = 1'b0;
+          repeat (2) @(posedge clk);
+          #1 rst_n = 1'b1;
+          resets++;
+        end
+      endcase
+      rz_ctrl_result(rdata, slverr, waits, int'(irq), int'(high_water), int'(age_limit));
+      operations++;
+    end
+
+    if (quiet_failures != 0)
+      $display("ERROR ready or irq high in reset on %0d edges", quiet_failures);
+    if (rz_ctrl_failures() == 0 && quiet_failures == 0 && operations > 100 && resets > 2) begin
+      $display("PASS ctrl/regs %0d operations, %0d checks, %0d resets", operations,
+               rz_ctrl_checks(), resets);
+    end else begin
+      $display("FAIL ctrl/regs %0d failures in %0d checks", rz_ctrl_failures() + quiet_failures,
+               rz_ctrl_checks());
+    end
+    $finish;
+  end
+
+endmodule
