@@ -1,0 +1,46 @@
+# rz_l2_bank unit testbench and lint
+
+L2_BUILD := $(CURDIR)/build/l2
+L2_COMMON := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv \
+  rtl/common/rz_rr_arb.sv rtl/common/rz_ram_sp.sv rtl/common/rz_ram_1r1w.sv \
+  rtl/common/rz_plru_tree.sv)
+L2_RTL := $(L2_COMMON) $(addprefix $(CURDIR)/,$(shell cat $(CURDIR)/rtl/l2/rz_l2.f))
+L2_TB := $(CURDIR)/dv/l2/tb_rz_l2_bank.sv
+L2_SEED ?= 1
+L2_TESTS := smoke dr3 dr14 dr15 dr10 mshr_full atomic_rate latency throughput random \
+  random_errors reset
+# Lint builds, CUs x banks x bank index
+L2_LINT_BUILDS := 16x8x5 4x2x1 2x1x0
+
+.PHONY: test-l2 lint-l2
+
+$(L2_BUILD)/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
+	@mkdir -p $(L2_BUILD)
+	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_rz_l2_bank --Mdir $(L2_BUILD)/obj -o $(L2_BUILD)/Vtb_rz_l2_bank \
+	  $(L2_RTL) $(L2_TB) > $(L2_BUILD)/build.log 2>&1 \
+	  || { echo "FAIL l2 build (see $(L2_BUILD)/build.log)"; exit 1; }
+
+test-l2:
+	@rc=0; built=1; $(MAKE) -s --no-print-directory $(L2_BUILD)/Vtb_rz_l2_bank || built=0; \
+	for t in $(L2_TESTS); do \
+	  log=$(L2_BUILD)/$$t.log; \
+	  if [ $$built = 0 ]; then \
+	    echo "FAIL l2/$$t (build failed)"; rc=1; \
+	  elif $(L2_BUILD)/Vtb_rz_l2_bank +test=$$t +verilator+rand+reset+2 \
+	      +verilator+seed+$(L2_SEED) > $$log 2>&1 && grep -q "^PASS l2/$$t$$" $$log; then \
+	    grep "^PASS l2/$$t$$" $$log; \
+	  else \
+	    echo "FAIL l2/$$t (see $$log)"; rc=1; \
+	  fi; \
+	done; exit $$rc
+
+lint-l2:
+	@set -e; for b in $(L2_LINT_BUILDS); do \
+	  IFS=x read cu bk bi <<< "$$b"; \
+	  verilator --lint-only -Wall $(CURDIR)/dv/l2/l2_lint.vlt $(L2_RTL) $(CURDIR)/dv/l2/rz_l2_bank_build.sv \
+	    --top-module rz_l2_bank_build -GNumCu=$$cu -GNumBanks=$$bk -GBankIndex=$$bi; \
+	  slang -q $(L2_RTL) $(CURDIR)/dv/l2/rz_l2_bank_build.sv --top rz_l2_bank_build \
+	    -G NumCu=$$cu -G NumBanks=$$bk -G BankIndex=$$bi; \
+	  echo "PASS lint l2 $$b"; \
+	done

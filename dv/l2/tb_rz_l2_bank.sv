@@ -1,0 +1,975 @@
+// Unit testbench of rz_l2_bank, one test per run (+test=NAME)
+module tb_rz_l2_bank;
+  import rz_pkg::*;
+
+  localparam int unsigned NumCu = 16;
+  localparam int unsigned NumBanks = 8;
+  localparam int unsigned BankIndex = 5;
+  localparam int unsigned BankBits = 3;
+  localparam int unsigned SetBits = 6;
+  localparam rz_cfg_t Cfg = '{
+      num_cu: NumCu,
+      num_banks: NumBanks,
+      det_entries: RzDefaultCfg.det_entries,
+      sync_slots: RzDefaultCfg.sync_slots,
+      xbar_depth: RzDefaultCfg.xbar_depth,
+      wbq_depth: RzDefaultCfg.wbq_depth,
+      addr_w: AddrW
+  };
+  localparam int unsigned Queues = NumCu * NumLanes;
+  localparam int unsigned CreditDepth = 2;
+
+  typedef logic [LineAddrW-1:0] line_t;
+  typedef logic [LineW-1:0] data_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic                     xreq_valid;
+  logic                     xreq_ready;
+  rz_xreq_t                 xreq;
+  rz_lane_e                 xreq_lane;
+  logic                     done_valid;
+  logic         [CuIdW-1:0] done_cu;
+  rz_lane_e                 done_lane;
+  logic                     done_retry;
+  logic                     xrsp_valid;
+  rz_xrsp_t                 xrsp;
+  logic         [CuIdW-1:0] xrsp_cu;
+  rz_lane_e                 xrsp_lane;
+  logic         [NumCu-1:0] credit_normal;
+  logic         [NumCu-1:0] credit_reserved;
+  logic                     rd_valid;
+  logic                     rd_ready;
+  rz_mem_rd_t               rd;
+  logic                     fill_valid;
+  rz_mem_fill_t             fill;
+  logic                     wb_valid;
+  logic                     wb_ready;
+  rz_mem_wb_t               wb;
+  logic                     drain_req;
+  logic                     err_valid;
+  logic         [AddrW-1:0] err_addr;
+  logic         [CuIdW-1:0] err_cu;
+
+  rz_l2_bank #(
+      .Cfg      (Cfg),
+      .BankIndex(BankIndex)
+  ) dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .xreq_valid_i          (xreq_valid),
+      .xreq_ready_o          (xreq_ready),
+      .xreq_i                (xreq),
+      .xreq_lane_i           (xreq_lane),
+      .xreq_done_valid_o     (done_valid),
+      .xreq_done_cu_o        (done_cu),
+      .xreq_done_lane_o      (done_lane),
+      .xreq_done_retry_o     (done_retry),
+      .xrsp_valid_o          (xrsp_valid),
+      .xrsp_o                (xrsp),
+      .xrsp_cu_o             (xrsp_cu),
+      .xrsp_lane_o           (xrsp_lane),
+      .xrsp_credit_normal_i  (credit_normal),
+      .xrsp_credit_reserved_i(credit_reserved),
+      .mem_rd_valid_o        (rd_valid),
+      .mem_rd_ready_i        (rd_ready),
+      .mem_rd_o              (rd),
+      .mem_fill_valid_i      (fill_valid),
+      .mem_fill_i            (fill),
+      .mem_wb_valid_o        (wb_valid),
+      .mem_wb_ready_i        (wb_ready),
+      .mem_wb_o              (wb),
+      .mem_drain_req_o       (drain_req),
+      .mem_drain_done_i      (1'b0),
+      .err_valid_o           (err_valid),
+      .err_addr_o            (err_addr),
+      .err_cu_o              (err_cu)
+  );
+
+  // Knobs, set per test
+  int unsigned     offer_pct = 100;
+  int unsigned     credit_pct = 100;
+  int unsigned     rd_ready_pct = 100;
+  int unsigned     wb_ready_pct = 100;
+  int unsigned     lat_min = 4;
+  int unsigned     lat_max = 40;
+  bit              hold_fills = 1'b0;
+
+  // Counters
+  int unsigned     errors = 0;
+  longint unsigned cycle = 0;
+  int unsigned     commits = 0;
+  int unsigned     retries = 0;
+  int unsigned     responses = 0;
+  int unsigned     mem_reads = 0;
+  int unsigned     mem_wbs = 0;
+  int unsigned     err_pulses = 0;
+  int unsigned     fill_errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t cycle %0d: %s", $time, cycle, msg);
+  endfunction
+
+  // Address helpers
+  function automatic line_t make_line(int unsigned tag, int unsigned set);
+    return line_t'((longint'(tag) << (BankBits + SetBits)) | (longint'(set) << BankBits) |
+                   longint'(BankIndex));
+  endfunction
+
+  function automatic logic [AddrW-1:0] make_addr(line_t line, int unsigned offset);
+    return {line, OffsetW'(offset)};
+  endfunction
+
+  // Memory contents before any write, the same in the memory model and golden
+  function automatic data_t init_line(line_t line);
+    data_t value;
+    for (int unsigned i = 0; i < LineW / 32; i++) begin
+      value[i*32+:32] = 32'(line) * 32'h9e37_79b1 ^ (32'(i) * 32'h85eb_ca6b) ^ 32'h1234_5678;
+    end
+    return value;
+  endfunction
+
+  // Golden image of every line, in commit order
+  data_t gold[line_t];
+  data_t mem[line_t];
+  bit    touched[line_t];
+  bit    poisoned[line_t];
+  bit    poison_once[line_t];
+
+  function automatic data_t gold_get(line_t line);
+    return gold.exists(line) ? gold[line] : init_line(line);
+  endfunction
+
+  function automatic data_t mem_get(line_t line);
+    return mem.exists(line) ? mem[line] : init_line(line);
+  endfunction
+
+  // Request queues, one per (CU, lane), and the pipeline occupancy
+  rz_xreq_t        pending     [Queues] [$];
+  bit              in_pipe     [Queues];
+  longint unsigned accept_cycle[Queues];
+  int unsigned     next_id     [ NumCu];
+  int unsigned     rr_cu = 0;
+
+  function automatic int unsigned queue_of(int unsigned cu, rz_lane_e lane);
+    return cu * NumLanes + int'(lane);
+  endfunction
+
+  // Expected responses by {cu, id}
+  typedef struct {
+    rz_xrsp_kind_e   kind;
+    data_t           data;
+    bit              err;
+    bit              err_allowed;
+    bit              inval;
+    longint unsigned commit_cycle;
+    longint unsigned accept_cycle;
+  } expect_t;
+
+  expect_t expected[int unsigned];
+  int unsigned outstanding_ids[NumCu];
+  longint unsigned last_rsp_latency = 0;
+  longint unsigned max_hit_latency = 0;
+
+  // Request builders
+  task automatic push(int unsigned cu, rz_lane_e lane, rz_xreq_t flit);
+    flit.cu = CuIdW'(cu);
+    flit.id = TxnIdW'(next_id[cu]);
+    next_id[cu] = (next_id[cu] + 1) % 256;
+    pending[queue_of(cu, lane)].push_back(flit);
+  endtask
+
+  function automatic rz_xreq_t blank(rz_xreq_kind_e kind, logic [AddrW-1:0] addr);
+    rz_xreq_t flit;
+    flit = '0;
+    flit.kind = kind;
+    flit.addr = addr;
+    flit.order = RZ_ORD_RELAXED;
+    flit.scope = RZ_SCOPE_AGENT;
+    return flit;
+  endfunction
+
+  task automatic read(int unsigned cu, line_t line);
+    push(cu, RZ_LANE_NORMAL, blank(RZ_XREQ_READ, make_addr(line, 0)));
+  endtask
+
+  task automatic write(int unsigned cu, line_t line, logic [LineBytes-1:0] mask, data_t data,
+                       bit drain = 1'b0);
+    rz_xreq_t flit;
+    flit = blank(RZ_XREQ_WRITE, make_addr(line, 0));
+    flit.mask = mask;
+    flit.data = data;
+    flit.drain = drain;
+    push(cu, drain ? RZ_LANE_RESERVED : RZ_LANE_NORMAL, flit);
+  endtask
+
+  task automatic atomic(int unsigned cu, line_t line, int unsigned offset, rz_amo_e amo, bit size64,
+                        logic [63:0] operand, logic [63:0] compare = '0,
+                        rz_order_e order = RZ_ORD_RELAXED);
+    rz_xreq_t flit;
+    flit = blank(RZ_XREQ_ATOMIC, make_addr(line, offset));
+    flit.amo = amo;
+    flit.size64 = size64;
+    flit.data[63:0] = operand;
+    flit.data[127:64] = compare;
+    flit.order = order;
+    push(cu, RZ_LANE_NORMAL, flit);
+  endtask
+
+  task automatic fence(int unsigned cu);
+    rz_xreq_t flit;
+    flit = blank(RZ_XREQ_FENCE, '0);
+    flit.order = RZ_ORD_ACQUIRE;
+    push(cu, RZ_LANE_NORMAL, flit);
+  endtask
+
+  task automatic drain_done(int unsigned cu);
+    push(cu, RZ_LANE_RESERVED, blank(RZ_XREQ_DRAIN_DONE, '0));
+  endtask
+
+  function automatic data_t random_data();
+    data_t value;
+    for (int unsigned i = 0; i < LineW / 32; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic logic [LineBytes-1:0] random_mask();
+    logic [LineBytes-1:0] mask;
+    int unsigned start;
+    int unsigned length;
+    unique case ($urandom_range(
+        3
+    ))
+      0: mask = '1;
+      1: mask = {$urandom, $urandom};
+      2: begin
+        start  = $urandom_range(63);
+        length = $urandom_range(16, 1);
+        mask   = '0;
+        for (int unsigned b = start; b < start + length && b < 64; b++) mask[b] = 1'b1;
+      end
+      default: mask = LineBytes'(64'hff) << (8 * $urandom_range(7));
+    endcase
+    if (mask == '0) mask[0] = 1'b1;
+    return mask;
+  endfunction
+
+  // Atomic reference, written from the operation table
+  function automatic void amo_model(rz_amo_e amo, bit size64, logic [63:0] old,
+                                    logic [63:0] operand, logic [63:0] compare,
+                                    output logic [63:0] result, output bit writes);
+    longint signed old_s;
+    longint signed op_s;
+    int signed old_w;
+    int signed op_w;
+    writes = 1'b1;
+    if (!size64) begin
+      old = {32'h0, old[31:0]};
+      operand = {32'h0, operand[31:0]};
+      compare = {32'h0, compare[31:0]};
+    end
+    old_s  = old;
+    op_s   = operand;
+    old_w  = old[31:0];
+    op_w   = operand[31:0];
+    result = old;
+    case (amo)
+      RZ_AMO_LOAD: writes = 1'b0;
+      RZ_AMO_STORE: result = operand;
+      RZ_AMO_ADD: result = old + operand;
+      RZ_AMO_SMIN:
+      result = size64 ? ((old_s < op_s) ? old : operand) : ((old_w < op_w) ? old : operand);
+      RZ_AMO_SMAX:
+      result = size64 ? ((old_s > op_s) ? old : operand) : ((old_w > op_w) ? old : operand);
+      RZ_AMO_UMIN: result = (old < operand) ? old : operand;
+      RZ_AMO_UMAX: result = (old > operand) ? old : operand;
+      RZ_AMO_XCHG: result = operand;
+      RZ_AMO_CAS: result = (old == compare) ? operand : old;
+      default: writes = 1'b0;
+    endcase
+    if (!size64) result = {32'h0, result[31:0]};
+  endfunction
+
+  function automatic bit amo_illegal(rz_xreq_t flit);
+    if (int'(flit.amo) > int'(RZ_AMO_CAS)) return 1'b1;
+    if (flit.size64) return flit.addr[2:0] != 3'd0;
+    return flit.addr[1:0] != 2'd0;
+  endfunction
+
+  // The bank performs accesses to one line in the order they commit (done
+  // without retry), so we update the golden image at each commit and check
+  // every response against the value recorded there.
+  task automatic commit(rz_xreq_t flit, int unsigned queue);
+    expect_t exp;
+    line_t line;
+    data_t value;
+    logic [63:0] old;
+    logic [63:0] result;
+    bit writes;
+    int unsigned base;
+
+    commits++;
+    line = flit.addr[AddrW-1:OffsetW];
+    exp = '{
+        kind: RZ_XRSP_READ,
+        data: '0,
+        err: 1'b0,
+        err_allowed: 1'b0,
+        inval: 1'b0,
+        commit_cycle: cycle,
+        accept_cycle: accept_cycle[queue]
+    };
+    case (flit.kind)
+      RZ_XREQ_READ: begin
+        touched[line] = 1'b1;
+        exp.kind = RZ_XRSP_READ;
+        exp.data = gold_get(line);
+        exp.err_allowed = poisoned.exists(line);
+      end
+      RZ_XREQ_WRITE: begin
+        touched[line] = 1'b1;
+        value = gold_get(line);
+        for (int unsigned b = 0; b < LineBytes; b++) begin
+          if (flit.mask[b]) value[b*8+:8] = flit.data[b*8+:8];
+        end
+        gold[line] = value;
+        exp.kind   = RZ_XRSP_WRITE_ACK;
+      end
+      RZ_XREQ_ATOMIC: begin
+        exp.kind  = RZ_XRSP_ATOMIC;
+        exp.inval = (flit.order == RZ_ORD_ACQUIRE) || (flit.order == RZ_ORD_ACQ_REL);
+        if (amo_illegal(flit)) begin
+          exp.err = 1'b1;
+          if (!(err_valid && err_addr == flit.addr && err_cu == flit.cu)) begin
+            fail($sformatf(
+                 "missing error pulse for illegal atomic cu %0d addr %h", flit.cu, flit.addr));
+          end
+        end else begin
+          touched[line] = 1'b1;
+          value = gold_get(line);
+          base = flit.size64 ? 8 * int'(flit.addr[5:3]) : 4 * int'(flit.addr[5:2]);
+          old = flit.size64 ? value[base*8+:64] : {32'h0, value[base*8+:32]};
+          amo_model(flit.amo, flit.size64, old, flit.data[63:0], flit.data[127:64], result, writes);
+          if (writes) begin
+            if (flit.size64) value[base*8+:64] = result;
+            else value[base*8+:32] = result[31:0];
+            gold[line] = value;
+          end
+          exp.data = (flit.amo == RZ_AMO_STORE) ? '0 : data_t'(old);
+        end
+      end
+      RZ_XREQ_FENCE: exp.kind = RZ_XRSP_FENCE;
+      default: return;
+    endcase
+    if (expected.exists({flit.cu, flit.id})) begin
+      fail($sformatf("id %0d of cu %0d reused while outstanding", flit.id, flit.cu));
+    end
+    expected[{flit.cu, flit.id}] = exp;
+  endtask
+
+  // Response check
+  task automatic check_response();
+    expect_t exp;
+    int unsigned key;
+    key = {xrsp_cu, xrsp.id};
+    responses++;
+    if (!credit_normal[xrsp_cu]) fail($sformatf("response to cu %0d without credit", xrsp_cu));
+    if (xrsp_lane != RZ_LANE_NORMAL) fail("response on the reserved lane");
+    if (!expected.exists(key)) begin
+      fail($sformatf("unexpected response cu %0d id %0d kind %0d", xrsp_cu, xrsp.id, xrsp.kind));
+      return;
+    end
+    exp = expected[key];
+    expected.delete(key);
+    last_rsp_latency = cycle - exp.accept_cycle + 1;
+    if (xrsp.kind != exp.kind) begin
+      fail($sformatf("cu %0d id %0d kind %0d, expected %0d", xrsp_cu, xrsp.id, xrsp.kind, exp.kind
+           ));
+    end else if (xrsp.bank != BankIdW'(BankIndex)) begin
+      fail("wrong bank field");
+    end else if (xrsp.inval != exp.inval) begin
+      fail($sformatf("cu %0d id %0d inval %0b", xrsp_cu, xrsp.id, xrsp.inval));
+    end else if (xrsp.err) begin
+      if (!exp.err && !exp.err_allowed) fail($sformatf("cu %0d id %0d error", xrsp_cu, xrsp.id));
+    end else if (exp.err) begin
+      fail($sformatf("cu %0d id %0d expected an error", xrsp_cu, xrsp.id));
+    end else if ((xrsp.kind == RZ_XRSP_READ || xrsp.kind == RZ_XRSP_ATOMIC) &&
+                 xrsp.data != exp.data) begin
+      fail($sformatf(
+           "cu %0d id %0d data mismatch kind %0d\n  got %h\n  exp %h",
+           xrsp_cu,
+           xrsp.id,
+           xrsp.kind,
+           xrsp.data,
+           exp.data
+           ));
+    end
+  endtask
+
+  // Crossbar credit model: two slots per CU, drained at random
+  int unsigned slots_used[NumCu];
+
+  // Memory model
+  typedef struct {
+    line_t              line;
+    logic [MshrIdW-1:0] mshr;
+    data_t              data;
+    bit                 err0;
+    bit                 err1;
+    int unsigned        beat;
+    longint unsigned    due;
+  } read_t;
+
+  read_t reads[$];
+  bit    mshr_busy[NumMshr];
+
+  // Drive at the falling edge
+  always @(negedge clk) begin
+    int unsigned pick;
+    bit found;
+    int unsigned q;
+    xreq_valid <= 1'b0;
+    xreq <= '0;
+    xreq_lane <= RZ_LANE_NORMAL;
+    fill_valid <= 1'b0;
+    fill <= '0;
+    if (rst_n) begin
+      // Offer a head: reserved lane first, then normal, round-robin over CUs
+      found = 1'b0;
+      if ($urandom_range(99) < offer_pct) begin
+        for (int lane = NumLanes - 1; lane >= 0 && !found; lane--) begin
+          for (int unsigned k = 0; k < NumCu && !found; k++) begin
+            pick = (rr_cu + k) % NumCu;
+            q = queue_of(pick, rz_lane_e'(lane));
+            if (pending[q].size() != 0 && !in_pipe[q]) begin
+              found = 1'b1;
+              xreq_valid <= 1'b1;
+              xreq <= pending[q][0];
+              xreq_lane <= rz_lane_e'(lane);
+            end
+          end
+        end
+        rr_cu = (rr_cu + 1) % NumCu;
+      end
+
+      // One fill beat per cycle from any read that is due
+      if (!hold_fills && reads.size() != 0) begin
+        int unsigned start;
+        start = $urandom_range(reads.size() - 1);
+        for (int unsigned k = 0; k < reads.size(); k++) begin
+          int unsigned i;
+          i = (start + k) % reads.size();
+          if (reads[i].due <= cycle) begin
+            fill_valid <= 1'b1;
+            fill.mshr  <= reads[i].mshr;
+            fill.last  <= (reads[i].beat == 1);
+            fill.data  <= reads[i].data[reads[i].beat*BeatW+:BeatW];
+            fill.err   <= (reads[i].beat == 0) ? reads[i].err0 : reads[i].err1;
+            if (reads[i].beat == 0) begin
+              reads[i].beat = 1;
+              reads[i].due  = cycle + $urandom_range(3);
+            end else begin
+              mshr_busy[reads[i].mshr] = 1'b0;
+              reads.delete(i);
+            end
+            break;
+          end
+        end
+      end
+    end
+
+    for (int unsigned c = 0; c < NumCu; c++) begin
+      credit_normal[c] <= rst_n && (slots_used[c] < CreditDepth) &&
+          ($urandom_range(99) < credit_pct);
+    end
+    credit_reserved <= '0;
+    rd_ready <= rst_n && ($urandom_range(99) < rd_ready_pct);
+    wb_ready <= rst_n && ($urandom_range(99) < wb_ready_pct);
+  end
+
+  // Sample at the rising edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (xreq_ready || done_valid || xrsp_valid || rd_valid || wb_valid || err_valid ||
+          drain_req) begin
+        fail("valid or ready output high in reset");
+      end
+    end else begin
+      cycle++;
+
+      // Crossbar side
+      if (xreq_valid && xreq_ready) begin
+        int unsigned q;
+        q = queue_of(xreq.cu, xreq_lane);
+        if (in_pipe[q]) fail("accepted a second flit of one CU and lane");
+        in_pipe[q] = 1'b1;
+        accept_cycle[q] = cycle;
+      end
+      if (done_valid) begin
+        int unsigned q;
+        q = queue_of(done_cu, done_lane);
+        if (!in_pipe[q]) begin
+          fail($sformatf("done for cu %0d lane %0d with nothing in the pipeline", done_cu, done_lane
+               ));
+        end else begin
+          in_pipe[q] = 1'b0;
+          if (done_retry) begin
+            retries++;
+          end else begin
+            commit(pending[q][0], q);
+            void'(pending[q].pop_front());
+          end
+        end
+      end
+      if (err_valid) begin
+        err_pulses++;
+        if (!(done_valid && !done_retry)) fail("error pulse without a commit");
+      end
+
+      // Response side
+      for (int unsigned c = 0; c < NumCu; c++) begin
+        if (slots_used[c] != 0 && $urandom_range(99) < 60) slots_used[c]--;
+      end
+      if (xrsp_valid) begin
+        check_response();
+        slots_used[xrsp_cu]++;
+      end
+
+      // Memory side
+      if (rd_valid && rd_ready) begin
+        read_t entry;
+        mem_reads++;
+        if (rd.line[BankBits-1:0] != BankBits'(BankIndex)) fail("read of another bank's line");
+        if (mshr_busy[rd.mshr]) fail($sformatf("MSHR %0d read twice", rd.mshr));
+        foreach (reads[i]) begin
+          if (reads[i].line == rd.line) fail($sformatf("two reads of line %h", rd.line));
+        end
+        mshr_busy[rd.mshr] = 1'b1;
+        entry.line = rd.line;
+        entry.mshr = rd.mshr;
+        entry.data = mem_get(rd.line);
+        entry.err0 = 1'b0;
+        entry.err1 = 1'b0;
+        if (poison_once.exists(rd.line)) begin
+          unique case ($urandom_range(
+              2
+          ))
+            0: entry.err0 = 1'b1;
+            1: entry.err1 = 1'b1;
+            default: begin
+              entry.err0 = 1'b1;
+              entry.err1 = 1'b1;
+            end
+          endcase
+          poison_once.delete(rd.line);
+          fill_errors++;
+        end
+        entry.beat = 0;
+        entry.due  = cycle + $urandom_range(lat_max, lat_min);
+        reads.push_back(entry);
+      end
+      if (wb_valid && wb_ready) begin
+        data_t value;
+        mem_wbs++;
+        if (wb.line[BankBits-1:0] != BankBits'(BankIndex)) fail("write-back of another line");
+        if (wb.strb == '0) fail("write-back with an empty strobe");
+        value = mem_get(wb.line);
+        for (int unsigned b = 0; b < LineBytes; b++) begin
+          if (wb.strb[b]) value[b*8+:8] = wb.data[b*8+:8];
+        end
+        mem[wb.line] = value;
+      end
+    end
+  end
+
+  // Helpers for tests
+  function automatic bit idle();
+    for (int unsigned q = 0; q < Queues; q++) begin
+      if (pending[q].size() != 0 || in_pipe[q]) return 1'b0;
+    end
+    return expected.size() == 0;
+  endfunction
+
+  task automatic run_until_idle(string name, longint unsigned limit = 400000);
+    longint unsigned start;
+    start = cycle;
+    while (!idle()) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "%s: no progress after %0d cycles, %0d responses missing", name, limit, expected.size()
+             ));
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Read every touched line back and compare with golden
+  task automatic read_back(string name);
+    int unsigned cu;
+    cu = 0;
+    foreach (touched[line]) begin
+      read(cu, line);
+      cu = (cu + 1) % NumCu;
+    end
+    run_until_idle({name, " read-back"});
+  endtask
+
+  task automatic reset_bank(int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Random traffic over a small footprint, so sets overflow and lines collide
+  task automatic random_traffic(int unsigned per_cu, int unsigned tags, int unsigned sets,
+                                bit with_poison);
+    line_t line;
+    for (int unsigned n = 0; n < per_cu; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        int unsigned kind;
+        line = make_line($urandom_range(tags - 1), $urandom_range(sets - 1));
+        kind = $urandom_range(99);
+        if (with_poison && kind < 10) begin
+          line = make_line(1000 + $urandom_range(3), $urandom_range(sets - 1));
+          if ($urandom_range(3) == 0) poison_once[line] = 1'b1;
+          poisoned[line] = 1'b1;
+          if ($urandom_range(1)) read(cu, line);
+          else write(cu, line, random_mask(), random_data());
+        end else if (kind < 45) begin
+          read(cu, line);
+        end else if (kind < 70) begin
+          write(cu, line, random_mask(), random_data());
+        end else if (kind < 74) begin
+          write(cu, line, random_mask(), random_data(), 1'b1);
+        end else if (kind < 95) begin
+          rz_amo_e amo;
+          bit size64;
+          int unsigned offset;
+          amo = rz_amo_e'($urandom_range(8));
+          size64 = $urandom_range(1);
+          offset = size64 ? 8 * $urandom_range(7) : 4 * $urandom_range(15);
+          if ($urandom_range(49) == 0) offset = offset + 2;
+          if ($urandom_range(49) == 0) amo = rz_amo_e'(9 + $urandom_range(6));
+          atomic(cu, line, offset, amo, size64, {$urandom, $urandom}, ($urandom_range(1
+                 ) ? {$urandom, $urandom} : 64'h0), rz_order_e'($urandom_range(3)));
+        end else if (kind < 98) begin
+          fence(cu);
+        end else begin
+          drain_done(cu);
+        end
+      end
+    end
+  endtask
+
+  // Tests
+  task automatic test_smoke();
+    line_t line;
+    line = make_line(1, 2);
+    write(0, line, 64'h0000_0000_0000_00ff, random_data());
+    read(1, line);
+    read(2, make_line(2, 2));
+    atomic(3, line, 0, RZ_AMO_ADD, 1'b1, 64'd5);
+    atomic(4, line, 8, RZ_AMO_ADD, 1'b0, 64'd7, 64'd0, RZ_ORD_ACQUIRE);
+    fence(5);
+    drain_done(6);
+    run_until_idle("smoke");
+    read_back("smoke");
+  endtask
+
+  // Back-to-back same-line partial writes, atomic then write, two write misses
+  task automatic test_dr3();
+    line_t line;
+    for (int unsigned round = 0; round < 8; round++) begin
+      line = make_line(10 + round, round);
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        write(cu, line, LineBytes'(64'hf) << (4 * cu), random_data());
+      end
+      run_until_idle("dr3 writes");
+    end
+    for (int unsigned round = 0; round < 8; round++) begin
+      line = make_line(30 + round, 8 + round);
+      for (int unsigned cu = 0; cu < NumCu; cu += 2) begin
+        atomic(cu, line, 0, RZ_AMO_ADD, 1'b1, 64'(cu + 1));
+        write(cu + 1, line, 64'h0000_0000_0000_ff0f, random_data());
+      end
+      run_until_idle("dr3 atomic then write");
+    end
+    // Reads right behind writes and atomics, so a stale line would show
+    for (int unsigned round = 0; round < 8; round++) begin
+      line = make_line(40 + round, 16 + round);
+      for (int unsigned cu = 0; cu < NumCu; cu += 4) begin
+        write(cu, line, LineBytes'(64'hff) << (8 * (cu / 4)), random_data());
+        read(cu + 1, line);
+        atomic(cu + 2, line, 32, RZ_AMO_XCHG, 1'b1, {$urandom, $urandom});
+        read(cu + 3, line);
+      end
+      run_until_idle("dr3 reads behind writes");
+    end
+    for (int unsigned round = 0; round < 16; round++) begin
+      line = make_line(50 + round, 20 + (round % 4));
+      write(round % NumCu, line, 64'h0000_0000_ffff_0000, random_data());
+      write((round + 1) % NumCu, line, 64'hffff_0000_0000_0000, random_data());
+      write((round + 2) % NumCu, line, 64'h0000_ffff_0000_0000, random_data());
+    end
+    run_until_idle("dr3 write misses");
+    read_back("dr3");
+  endtask
+
+  // A word access hits a partial line when its bytes are dirty
+  task automatic test_dr14();
+    line_t line;
+    int unsigned reads_before;
+    longint unsigned latency;
+    line = make_line(77, 5);
+    atomic(0, line, 8, RZ_AMO_STORE, 1'b0, 64'h1, 64'h0, RZ_ORD_RELEASE);
+    run_until_idle("dr14 store");
+    reads_before = mem_reads;
+    atomic(1, line, 8, RZ_AMO_LOAD, 1'b0, 64'h0, 64'h0, RZ_ORD_ACQUIRE);
+    run_until_idle("dr14 load");
+    latency = last_rsp_latency;
+    if (mem_reads != reads_before) fail("word access on a partial line went to memory");
+    if (latency > 8) fail($sformatf("acquire load on a partial line took %0d cycles", latency));
+    $display("INFO dr14 acquire load on a partial line: %0d cycles", latency);
+    // A word that is not dirty misses, and the fetch merges the dirty bytes
+    atomic(2, line, 16, RZ_AMO_ADD, 1'b1, 64'h10);
+    atomic(3, line, 8, RZ_AMO_LOAD, 1'b0, 64'h0);
+    run_until_idle("dr14 miss");
+    if (mem_reads == reads_before) fail("word access on clean bytes did not fetch");
+    read_back("dr14");
+  endtask
+
+  // Read error with writes queued behind the miss
+  task automatic test_dr15();
+    line_t line;
+    lat_min = 100;
+    lat_max = 120;
+    for (int unsigned round = 0; round < 6; round++) begin
+      line = make_line(90 + round, round);
+      poisoned[line] = 1'b1;
+      poison_once[line] = 1'b1;
+      read(0, line);
+      write(1, line, 64'h0000_0000_0000_ffff, random_data());
+      read(2, line);
+      write(3, line, 64'hff00_0000_0000_0000, random_data());
+    end
+    run_until_idle("dr15");
+    if (fill_errors == 0) fail("no read error was injected");
+    lat_min = 4;
+    lat_max = 40;
+    // The writes must have been performed: read the lines again, now clean
+    read_back("dr15");
+  endtask
+
+  // A write is acknowledged when it joins a target list
+  task automatic test_dr10();
+    line_t line;
+    longint unsigned ack_wait;
+    line = make_line(120, 9);
+    hold_fills = 1'b1;
+    read(0, line);
+    repeat (20) @(posedge clk);
+    write(1, line, 64'h00ff, random_data());
+    ack_wait = cycle;
+    while (expected.exists(
+        {CuIdW'(1), TxnIdW'(next_id[1] - 1)}
+    ) || pending[queue_of(
+        1, RZ_LANE_NORMAL
+    )].size() != 0) begin
+      @(posedge clk);
+      if (cycle - ack_wait > 200) begin
+        fail("write behind a held miss was not acknowledged");
+        break;
+      end
+    end
+    if (expected.size() != 1) fail("the read was answered before its fill");
+    $display("INFO dr10 write acknowledged %0d cycles after it was queued", cycle - ack_wait);
+    hold_fills = 1'b0;
+    run_until_idle("dr10");
+    read_back("dr10");
+  endtask
+
+  // All MSHRs busy: misses retry, owed CUs get freed MSHRs, all complete
+  task automatic test_mshr_full();
+    int unsigned served[NumCu];
+    hold_fills = 1'b1;
+    for (int unsigned n = 0; n < 6; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        read(cu, make_line(200 + n * NumCu + cu, (n * NumCu + cu) % 64));
+      end
+    end
+    repeat (600) @(posedge clk);
+    if (retries == 0) fail("no retry with every MSHR busy");
+    $display("INFO mshr_full: %0d retries while fills were held", retries);
+    hold_fills = 1'b0;
+    run_until_idle("mshr_full");
+    read_back("mshr_full");
+  endtask
+
+  // Streams of atomics to one word, the rate is reported
+  task automatic test_atomic_rate();
+    line_t line;
+    longint unsigned start;
+    int unsigned first;
+    line = make_line(300, 7);
+    atomic(0, line, 0, RZ_AMO_STORE, 1'b1, 64'h0);
+    run_until_idle("atomic warm");
+    first = commits;
+    start = cycle;
+    for (int unsigned n = 0; n < 16; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        atomic(cu, line, 0, RZ_AMO_ADD, 1'b1, 64'd1);
+      end
+    end
+    run_until_idle("atomic stream");
+    $display("INFO atomic_rate: %0d atomics to one word in %0d cycles", commits - first,
+             cycle - start);
+    atomic(0, line, 0, RZ_AMO_LOAD, 1'b1, 64'h0);
+    run_until_idle("atomic check");
+    if (gold_get(line) [63:0] != 64'd256) fail("atomic stream lost an update");
+    read_back("atomic_rate");
+  endtask
+
+  // Read-hit latency from the offered flit to the response flit
+  task automatic test_latency();
+    line_t line;
+    line = make_line(400, 11);
+    read(0, line);
+    run_until_idle("latency warm");
+    repeat (10) @(posedge clk);
+    read(1, line);
+    run_until_idle("latency");
+    $display("INFO latency: read hit %0d cycles in the bank", last_rsp_latency);
+    if (last_rsp_latency > 5) fail($sformatf("read hit took %0d cycles", last_rsp_latency));
+  endtask
+
+  // Uniform read hits and a read/write mix, accepted flits per cycle
+  task automatic test_throughput();
+    longint unsigned start;
+    int unsigned first;
+    for (int unsigned i = 0; i < 256; i++) read(i % NumCu, make_line(500 + i / 64, i % 64));
+    run_until_idle("throughput warm");
+    first = commits;
+    start = cycle;
+    for (int unsigned n = 0; n < 40; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        read(cu, make_line(500 + $urandom_range(3), $urandom_range(63)));
+      end
+    end
+    run_until_idle("throughput reads");
+    $display("INFO throughput: read hits %0d commits in %0d cycles", commits - first,
+             cycle - start);
+    first = commits;
+    start = cycle;
+    for (int unsigned n = 0; n < 40; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        if ($urandom_range(99) < 30) begin
+          write(cu, make_line(500 + $urandom_range(3), $urandom_range(63)), random_mask(),
+                random_data());
+        end else begin
+          read(cu, make_line(500 + $urandom_range(3), $urandom_range(63)));
+        end
+      end
+    end
+    run_until_idle("throughput mix");
+    $display("INFO throughput: 30%% writes %0d commits in %0d cycles", commits - first,
+             cycle - start);
+  endtask
+
+  task automatic test_random(bit with_poison);
+    offer_pct = 90;
+    credit_pct = 70;
+    rd_ready_pct = 70;
+    wb_ready_pct = 50;
+    lat_min = 2;
+    lat_max = 300;
+    random_traffic(200, 24, 6, with_poison);
+    run_until_idle("random", 2000000);
+    offer_pct = 100;
+    credit_pct = 100;
+    rd_ready_pct = 100;
+    wb_ready_pct = 100;
+    read_back("random");
+  endtask
+
+  // Reset in mid-traffic, then traffic again from the memory image
+  task automatic test_reset();
+    offer_pct = 90;
+    credit_pct = 80;
+    lat_min = 2;
+    lat_max = 100;
+    random_traffic(60, 24, 6, 1'b0);
+    repeat (700) @(posedge clk);
+    reset_bank(3);
+    // Dirty data in the bank is lost, and outstanding reads die with it
+    for (int unsigned q = 0; q < Queues; q++) begin
+      pending[q].delete();
+      in_pipe[q] = 1'b0;
+    end
+    expected.delete();
+    reads.delete();
+    foreach (mshr_busy[i]) mshr_busy[i] = 1'b0;
+    for (int unsigned c = 0; c < NumCu; c++) slots_used[c] = 0;
+    gold.delete();
+    foreach (mem[line]) gold[line] = mem[line];
+    // First cycle out of reset
+    read(0, make_line(3, 3));
+    random_traffic(60, 24, 6, 1'b0);
+    run_until_idle("reset", 1000000);
+    read_back("reset");
+  endtask
+
+  // Main
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    for (int unsigned c = 0; c < NumCu; c++) begin
+      next_id[c] = 0;
+      slots_used[c] = 0;
+    end
+    for (int unsigned q = 0; q < Queues; q++) in_pipe[q] = 1'b0;
+    foreach (mshr_busy[i]) mshr_busy[i] = 1'b0;
+    xreq_valid = 1'b0;
+    fill_valid = 1'b0;
+    credit_normal = '0;
+    credit_reserved = '0;
+    rd_ready = 1'b0;
+    wb_ready = 1'b0;
+    // Assert reset with an edge, so the asynchronous resets see it
+    #1 rst_n = 1'b0;
+    reset_bank(5);
+    @(posedge clk);
+
+    case (test_name)
+      "smoke": test_smoke();
+      "dr3": test_dr3();
+      "dr14": test_dr14();
+      "dr15": test_dr15();
+      "dr10": test_dr10();
+      "mshr_full": test_mshr_full();
+      "atomic_rate": test_atomic_rate();
+      "latency": test_latency();
+      "throughput": test_throughput();
+      "random": test_random(1'b0);
+      "random_errors": test_random(1'b1);
+      "reset": test_reset();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    if (commits == 0) fail("nothing committed");
+    $display("INFO %s: %0d commits, %0d retries, %0d responses, %0d reads, %0d write-backs",
+             test_name, commits, retries, responses, mem_reads, mem_wbs);
+    if (errors == 0) $display("PASS l2/%s", test_name);
+    else $display("FAIL l2/%s (%0d errors)", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,375 @@
+// Miss status holding registers of the L2 bank. Each of the 64 entries holds
+// a line, the way reserved for it, and an ordered list of four targets kept in
+// a target RAM at {entry, slot}. After the last fill beat the replay engine
+// feeds the targets back into the pipeline in order, and the last one to leave
+// the D stage frees the entry. Freed entries go round-robin to CUs that were
+// refused one before anyone else may take them.
+module rz_l2_mshr
+  import rz_pkg::*;
+  import rz_l2_pkg::*;
+#(
+    parameter int unsigned NumCu = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // Address match, tag stage
+    input  logic [LineAddrW-1:0] lookup_line_i,
+    output logic                 lookup_hit_o,
+    output logic [  MshrIdW-1:0] lookup_index_o,
+
+    // Entry view, D stage
+    input  logic [ MshrIdW-1:0] query_index_i,
+    output logic [L2CountW-1:0] query_count_o,
+    output logic                query_err_o,
+
+    // Allocation offer, D stage
+    input  logic [  CuIdW-1:0] alloc_cu_i,
+    output logic               alloc_ok_o,
+    output logic [MshrIdW-1:0] alloc_index_o,
+
+    // Commands, D stage
+    input  logic                    alloc_i,
+    input  logic    [LineAddrW-1:0] alloc_line_i,
+    input  logic    [   L2WayW-1:0] alloc_way_i,
+    input  logic                    join_i,
+    input  logic    [  MshrIdW-1:0] join_index_i,
+    input  l2_req_t                 target_i,
+    input  logic                    refuse_i,
+    input  logic    [    CuIdW-1:0] refuse_cu_i,
+    input  logic                    commit_i,
+    input  logic    [    CuIdW-1:0] commit_cu_i,
+    input  logic                    replay_done_i,
+    input  logic    [  MshrIdW-1:0] replay_done_index_i,
+    input  logic    [  L2SlotW-1:0] replay_done_slot_i,
+    output logic                    replay_free_o,
+
+    // Fill beats
+    input  logic [  MshrIdW-1:0] fill_query_index_i,
+    output logic [LineAddrW-1:0] fill_query_line_o,
+    output logic [   L2WayW-1:0] fill_query_way_o,
+    input  logic                 fill_i,
+    input  logic [  MshrIdW-1:0] fill_index_i,
+    input  logic                 fill_last_i,
+    input  logic                 fill_err_i,
+    output logic                 fill_failed_o,
+
+    // Replays into the tag stage
+    output logic                  replay_valid_o,
+    output l2_req_t               replay_target_o,
+    output logic    [MshrIdW-1:0] replay_index_o,
+    output logic    [L2SlotW-1:0] replay_slot_o,
+    output logic    [ L2WayW-1:0] replay_way_o,
+    output logic                  replay_err_o,
+    input  logic                  replay_ready_i,
+
+    // Memory reads
+    output logic                 rd_valid_o,
+    input  logic                 rd_ready_i,
+    output logic [LineAddrW-1:0] rd_line_o,
+    output logic [  MshrIdW-1:0] rd_mshr_o,
+    input  logic                 rd_block_i
+);
+
+  localparam int unsigned TargetAddrW = MshrIdW + L2SlotW;
+  localparam int unsigned FreeW = MshrIdW + 1;
+  localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
+  localparam int unsigned FifoCountW = $clog2(NumMshr + 1);
+
+  typedef logic [MshrIdW-1:0] mshr_index_t;
+
+  // Entries
+  logic [  NumMshr-1:0] valid_q;
+  logic [LineAddrW-1:0] line_q       [NumMshr];
+  logic [   L2WayW-1:0] way_q        [NumMshr];
+  logic [  NumMshr-1:0] filled_q;
+  logic [  NumMshr-1:0] err_q;
+  logic [  NumMshr-1:0] queued_q;
+  logic [ L2CountW-1:0] count_q      [NumMshr];
+  logic [ L2CountW-1:0] next_q       [NumMshr];
+  logic [    FreeW-1:0] free_count_q;
+
+  // Address match
+  logic [  NumMshr-1:0] lookup_match;
+
+  always_comb begin
+    lookup_index_o = '0;
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      lookup_match[i] = valid_q[i] && (line_q[i] == lookup_line_i);
+      if (lookup_match[i]) lookup_index_o = MshrIdW'(i);
+    end
+  end
+
+  assign lookup_hit_o = (lookup_match != '0);
+  assign query_count_o = count_q[query_index_i];
+  assign query_err_o = err_q[query_index_i];
+  assign fill_query_line_o = line_q[fill_query_index_i];
+  assign fill_query_way_o = way_q[fill_query_index_i];
+  assign fill_failed_o = err_q[fill_index_i] || fill_err_i;
+
+  // Free entry and owed CUs
+  logic [NumCu-1:0] owed_q;
+  logic [NumCu-1:0] grant_q;
+  logic [FreeW-1:0] grant_count;
+  logic [NumCu-1:0] unused_owed_pick;
+  logic [  CuW-1:0] owed_pick_index;
+  logic             owed_any;
+  logic             grant_owed;
+
+  always_comb begin
+    alloc_index_o = '0;
+    for (int i = NumMshr - 1; i >= 0; i--) begin
+      if (!valid_q[i]) alloc_index_o = MshrIdW'(i);
+    end
+    grant_count = '0;
+    for (int unsigned c = 0; c < NumCu; c++) grant_count = grant_count + FreeW'(grant_q[c]);
+  end
+
+  logic unused_alloc_cu;
+  assign unused_alloc_cu = ^alloc_cu_i;
+
+  assign alloc_ok_o = (free_count_q != '0) &&
+      (grant_q[alloc_cu_i[CuW-1:0]] || (free_count_q > grant_count));
+
+  rz_rr_arb #(
+      .N(NumCu)
+  ) u_owed_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (owed_q),
+      .advance_i    (grant_owed),
+      .grant_o      (unused_owed_pick),
+      .grant_idx_o  (owed_pick_index),
+      .grant_valid_o(owed_any)
+  );
+
+  assign replay_free_o = replay_done_i &&
+      ((L2CountW'(replay_done_slot_i) + 1'b1) == count_q[replay_done_index_i]);
+  assign grant_owed = replay_free_o && owed_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q  <= '0;
+      grant_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCu; c++) begin
+        if (commit_i && (commit_cu_i == CuIdW'(c))) grant_q[c] <= 1'b0;
+        if (refuse_i && (refuse_cu_i == CuIdW'(c)) && !grant_q[c]) owed_q[c] <= 1'b1;
+      end
+      if (grant_owed) begin
+        grant_q[owed_pick_index] <= 1'b1;
+        owed_q[owed_pick_index]  <= 1'b0;
+      end
+    end
+  end
+
+  // Replay queue
+  logic                         ready_push;
+  mshr_index_t                  ready_push_index;
+  logic                         ready_pop;
+  logic                         ready_valid;
+  mshr_index_t                  ready_head;
+  logic                         ready_room;
+  logic        [FifoCountW-1:0] unused_ready_count;
+  logic                         head_more;
+  logic                         issue;
+  logic                         replay_valid_q;
+  mshr_index_t                  replay_index_q;
+  logic        [   L2SlotW-1:0] replay_slot_q;
+
+  assign head_more = ready_valid && (next_q[ready_head] != count_q[ready_head]);
+  assign issue = head_more && (!replay_valid_q || replay_ready_i);
+  assign ready_pop = ready_valid && !head_more;
+
+  // The fill and a join both land in the D stage, so at most one push per
+  // cycle. A join into a filled entry re-queues it unless it is still queued,
+  // and the same cycle's pop counts as no longer queued.
+  always_comb begin
+    ready_push = 1'b0;
+    ready_push_index = fill_index_i;
+    if (fill_i && fill_last_i) begin
+      ready_push = 1'b1;
+    end else if (join_i && filled_q[join_index_i] &&
+                 (!queued_q[join_index_i] || (ready_pop && ready_head == join_index_i))) begin
+      ready_push = 1'b1;
+      ready_push_index = join_index_i;
+    end
+  end
+
+  rz_fifo #(
+      .data_t(mshr_index_t),
+      .Depth (NumMshr)
+  ) u_ready_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ready_push),
+      .push_ready_o(ready_room),
+      .push_data_i (ready_push_index),
+      .pop_valid_o (ready_valid),
+      .pop_ready_i (ready_pop),
+      .pop_data_o  (ready_head),
+      .count_o     (unused_ready_count)
+  );
+
+  // Target RAM
+  logic                      target_write;
+  logic    [TargetAddrW-1:0] target_waddr;
+  l2_req_t                   target_rdata;
+
+  assign target_write = alloc_i || join_i;
+  assign target_waddr = alloc_i ? {alloc_index_o, L2SlotW'(0)} :
+      {join_index_i, count_q[join_index_i][L2SlotW-1:0]};
+
+  rz_ram_1r1w #(
+      .Depth(NumMshr * L2Targets),
+      .Width($bits(l2_req_t))
+  ) u_target_ram (
+      .clk_i  (clk_i),
+      .we_i   (target_write),
+      .waddr_i(target_waddr),
+      .wdata_i(target_i),
+      .re_i   (issue),
+      .raddr_i({ready_head, next_q[ready_head][L2SlotW-1:0]}),
+      .rdata_o(target_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_valid_q <= 1'b0;
+      replay_index_q <= '0;
+      replay_slot_q  <= '0;
+    end else if (issue) begin
+      replay_valid_q <= 1'b1;
+      replay_index_q <= ready_head;
+      replay_slot_q  <= next_q[ready_head][L2SlotW-1:0];
+    end else if (replay_ready_i) begin
+      replay_valid_q <= 1'b0;
+    end
+  end
+
+  assign replay_valid_o = replay_valid_q;
+  assign replay_target_o = target_rdata;
+  assign replay_index_o = replay_index_q;
+  assign replay_slot_o = replay_slot_q;
+  assign replay_way_o = way_q[replay_index_q];
+  assign replay_err_o = err_q[replay_index_q];
+
+  // Memory reads in allocation order
+  logic                         rd_fifo_valid;
+  mshr_index_t                  rd_head;
+  logic                         rd_room;
+  logic        [FifoCountW-1:0] unused_rd_count;
+
+  rz_fifo #(
+      .data_t(mshr_index_t),
+      .Depth (NumMshr)
+  ) u_rd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc_i),
+      .push_ready_o(rd_room),
+      .push_data_i (alloc_index_o),
+      .pop_valid_o (rd_fifo_valid),
+      .pop_ready_i (rd_valid_o && rd_ready_i),
+      .pop_data_o  (rd_head),
+      .count_o     (unused_rd_count)
+  );
+
+  assign rd_valid_o = enable_i && rd_fifo_valid && !rd_block_i;
+  assign rd_line_o  = line_q[rd_head];
+  assign rd_mshr_o  = rd_head;
+
+  // Entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      filled_q     <= '0;
+      err_q        <= '0;
+      queued_q     <= '0;
+      free_count_q <= FreeW'(NumMshr);
+      for (int unsigned i = 0; i < NumMshr; i++) begin
+        line_q[i]  <= '0;
+        way_q[i]   <= '0;
+        count_q[i] <= '0;
+        next_q[i]  <= '0;
+      end
+    end else begin
+      if (alloc_i && !replay_free_o) free_count_q <= free_count_q - 1'b1;
+      else if (replay_free_o && !alloc_i) free_count_q <= free_count_q + 1'b1;
+
+      if (issue) next_q[ready_head] <= next_q[ready_head] + 1'b1;
+      if (ready_pop) queued_q[ready_head] <= 1'b0;
+      if (ready_push) queued_q[ready_push_index] <= 1'b1;
+
+      if (join_i) count_q[join_index_i] <= count_q[join_index_i] + 1'b1;
+
+      if (fill_i) begin
+        if (fill_err_i) err_q[fill_index_i] <= 1'b1;
+        if (fill_last_i) filled_q[fill_index_i] <= 1'b1;
+      end
+
+      if (replay_free_o) valid_q[replay_done_index_i] <= 1'b0;
+
+      if (alloc_i) begin
+        valid_q[alloc_index_o]  <= 1'b1;
+        line_q[alloc_index_o]   <= alloc_line_i;
+        way_q[alloc_index_o]    <= alloc_way_i;
+        filled_q[alloc_index_o] <= 1'b0;
+        err_q[alloc_index_o]    <= 1'b0;
+        count_q[alloc_index_o]  <= L2CountW'(1);
+        next_q[alloc_index_o]   <= '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [NumMshr-1:0] alloc_match;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      alloc_match[i] = valid_q[i] && (line_q[i] == alloc_line_i);
+    end
+  end
+
+  lookup_unique_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
+  alloc_free_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i |-> !valid_q[alloc_index_o] && alloc_ok_o);
+  alloc_new_line_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_match == '0);
+  join_valid_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      join_i |-> valid_q[join_index_i] && (32'(count_q[join_index_i]) < L2Targets));
+  one_command_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {alloc_i, join_i, replay_done_i, fill_i}
+  ));
+  fill_valid_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_i |-> valid_q[fill_index_i] && !filled_q[fill_index_i]);
+  replay_valid_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_done_i |-> valid_q[replay_done_index_i] && filled_q[replay_done_index_i]);
+  free_not_queued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_free_o |-> !queued_q[replay_done_index_i] && !ready_push);
+  free_count_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_count_q) == NumMshr - $countones(
+      valid_q
+  ));
+  ready_fifo_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_push |-> ready_room);
+  rd_fifo_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> rd_room);
+  grant_backed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_count <= free_count_q);
+  rd_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o && !rd_ready_i && !rd_block_i |=> rd_fifo_valid && $stable(
+      rd_head
+  ));
+`endif
+
+endmodule
