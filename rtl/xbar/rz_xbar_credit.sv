@@ -1,6 +1,6 @@
 // Credit counter for one crosspoint lane
 module rz_xbar_credit #(
-    parameter int unsigned Depth = 2,
+    parameter  int unsigned Depth  = 2,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -42,7 +42,7 @@ module rz_xbar_credit #(
   return_not_full_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) return_i |-> (count_q != CountW'(Depth)));
   count_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
   credit_backed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q |-> (count_q != '0));
   credit_low_in_reset_a :

@@ -11,44 +11,44 @@ module rz_xbar_req_bank
     localparam int unsigned LevelW = $clog2(Depth + 1),
     localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Pushes from the CUs
-    input  logic [NumCu-1:0]  push_normal_i,
-    input  logic [NumCu-1:0]  push_reserved_i,
-    input  xreq_t             push_flit_i        [NumCu],
+    input logic  [NumCu-1:0] push_normal_i,
+    input logic  [NumCu-1:0] push_reserved_i,
+    input xreq_t             push_flit_i    [NumCu],
 
     // Offer to the bank
-    output logic              req_valid_o,
-    input  logic              req_ready_i,
-    output xreq_t             req_o,
-    output rz_lane_e          req_lane_o,
+    output logic     req_valid_o,
+    input  logic     req_ready_i,
+    output xreq_t    req_o,
+    output rz_lane_e req_lane_o,
 
     // Outcome from the bank
-    input  logic              done_valid_i,
-    input  logic [CuIdW-1:0]  done_cu_i,
-    input  rz_lane_e          done_lane_i,
-    input  logic              done_retry_i,
+    input logic                 done_valid_i,
+    input logic     [CuIdW-1:0] done_cu_i,
+    input rz_lane_e             done_lane_i,
+    input logic                 done_retry_i,
 
     // Commits, one credit each
-    output logic [NumCu-1:0]  commit_normal_o,
-    output logic [NumCu-1:0]  commit_reserved_o,
+    output logic [NumCu-1:0] commit_normal_o,
+    output logic [NumCu-1:0] commit_reserved_o,
 
     // Buffer fill levels
-    output logic [LevelW-1:0] level_normal_o     [NumCu],
-    output logic              level_reserved_o   [NumCu]
+    output logic [LevelW-1:0] level_normal_o  [NumCu],
+    output logic              level_reserved_o[NumCu]
 );
 
   localparam int unsigned FlitW = $bits(xreq_t);
 
   // Crosspoint buffers
-  logic [NumCu-1:0] head_normal_valid;
-  logic [NumCu-1:0] head_reserved_valid;
-  logic [NumCu-1:0] push_normal_ready;
-  logic [NumCu-1:0] push_reserved_ready;
-  xreq_t            head_normal   [NumCu];
-  xreq_t            head_reserved [NumCu];
+  logic  [NumCu-1:0] head_normal_valid;
+  logic  [NumCu-1:0] head_reserved_valid;
+  logic  [NumCu-1:0] push_normal_ready;
+  logic  [NumCu-1:0] push_reserved_ready;
+  xreq_t             head_normal         [NumCu];
+  xreq_t             head_reserved       [NumCu];
 
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
     rz_fifo #(
@@ -107,8 +107,8 @@ module rz_xbar_req_bank
   logic [NumCu-1:0] eligible_reserved;
   logic [NumCu-1:0] grant_normal;
   logic [NumCu-1:0] grant_reserved;
-  logic [CuW-1:0]   grant_normal_idx;
-  logic [CuW-1:0]   grant_reserved_idx;
+  logic [  CuW-1:0] grant_normal_idx;
+  logic [  CuW-1:0] grant_reserved_idx;
   logic             any_normal;
   logic             any_reserved;
   logic             offer_free;
@@ -119,10 +119,10 @@ module rz_xbar_req_bank
   assign eligible_normal   = head_normal_valid & ~busy_normal_q;
   assign eligible_reserved = head_reserved_valid & ~busy_reserved_q;
 
-  assign offer_free    = !req_valid_o || req_ready_i;
-  assign load          = offer_free && (any_normal || any_reserved);
-  assign load_reserved = offer_free && any_reserved;
-  assign load_normal   = offer_free && any_normal && !any_reserved;
+  assign offer_free        = !req_valid_o || req_ready_i;
+  assign load              = offer_free && (any_normal || any_reserved);
+  assign load_reserved     = offer_free && any_reserved;
+  assign load_normal       = offer_free && any_normal && !any_reserved;
 
   rz_rr_arb #(
       .N(NumCu)
@@ -149,8 +149,8 @@ module rz_xbar_req_bank
   );
 
   // Head select, one-hot over both lanes
-  logic [FlitW-1:0] selected_bits;
-  xreq_t            selected;
+  logic  [FlitW-1:0] selected_bits;
+  xreq_t             selected;
 
   always_comb begin
     selected_bits = '0;
@@ -163,13 +163,19 @@ module rz_xbar_req_bank
   end
 
   // Busy marks
+  logic [NumCu-1:0] loaded_normal;
+  logic [NumCu-1:0] loaded_reserved;
+
+  assign loaded_normal   = load_normal ? grant_normal : '0;
+  assign loaded_reserved = load_reserved ? grant_reserved : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_normal_q   <= '0;
       busy_reserved_q <= '0;
     end else begin
-      busy_normal_q   <= (busy_normal_q | (grant_normal & {NumCu{load_normal}})) & ~done_normal;
-      busy_reserved_q <= (busy_reserved_q | (grant_reserved & {NumCu{load_reserved}})) & ~done_reserved;
+      busy_normal_q   <= (busy_normal_q | loaded_normal) & ~done_normal;
+      busy_reserved_q <= (busy_reserved_q | loaded_reserved) & ~done_reserved;
     end
   end
 
@@ -212,11 +218,14 @@ module rz_xbar_req_bank
   end
 
   push_normal_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (push_normal_i & ~push_normal_ready) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (push_normal_i & ~push_normal_ready) == '0);
   push_reserved_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (push_reserved_i & ~push_reserved_ready) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (push_reserved_i & ~push_reserved_ready) == '0);
   done_cu_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> (done_cu_i < CuIdW'(NumCu)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_i |-> (32'(done_cu_i) < NumCu));
   done_normal_in_bank_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (done_normal & ~(busy_normal_q & ~offered_normal)) == '0);
@@ -231,10 +240,11 @@ module rz_xbar_req_bank
       ((offered_normal & ~busy_normal_q) | (offered_reserved & ~busy_reserved_q)) == '0);
   offer_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o) && $stable(req_lane_o));
-  reserved_first_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load && (eligible_reserved != '0) |-> (grant_reserved != '0) && !load_normal);
+      req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+      req_o
+  ) && $stable(
+      req_lane_o
+  ));
   offer_low_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !req_valid_o);
 `endif

@@ -1,0 +1,804 @@
+// Crossbar unit testbench with a scoreboard per (CU, bank, lane)
+module rz_xbar_tb;
+  import rz_pkg::*;
+
+  parameter int unsigned NumCu = 4;
+  parameter int unsigned NumBanks = 2;
+  parameter int unsigned XbarDepth = 2;
+
+  localparam rz_cfg_t Cfg = '{
+      num_cu: NumCu,
+      num_banks: NumBanks,
+      det_entries: RzDefaultCfg.det_entries,
+      sync_slots: RzDefaultCfg.sync_slots,
+      xbar_depth: XbarDepth,
+      wbq_depth: RzDefaultCfg.wbq_depth,
+      addr_w: AddrW
+  };
+  localparam int unsigned BankW = rz_clog2(NumBanks);
+  localparam int unsigned ReqW = $bits(rz_xreq_t);
+  localparam int unsigned RspW = $bits(rz_xrsp_t);
+  localparam int unsigned Normal = 0;
+  localparam int unsigned Reserved = 1;
+  localparam int WatchdogCycles = 200000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  // The reset needs a falling edge to reach the asynchronous resets
+  initial #1 rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Device under test
+  logic     [   NumCu-1:0] cu_req_valid;
+  rz_xreq_t                cu_req              [   NumCu];
+  logic     [   BankW-1:0] cu_req_bank         [   NumCu];
+  rz_lane_e                cu_req_lane         [   NumCu];
+  logic     [NumBanks-1:0] cu_credit_normal    [   NumCu];
+  logic     [NumBanks-1:0] cu_credit_reserved  [   NumCu];
+  logic     [NumBanks-1:0] bank_req_valid;
+  logic     [NumBanks-1:0] bank_req_ready;
+  rz_xreq_t                bank_req            [NumBanks];
+  rz_lane_e                bank_req_lane       [NumBanks];
+  logic     [NumBanks-1:0] bank_done_valid;
+  logic     [   CuIdW-1:0] bank_done_cu        [NumBanks];
+  rz_lane_e                bank_done_lane      [NumBanks];
+  logic     [NumBanks-1:0] bank_done_retry;
+  logic     [NumBanks-1:0] bank_rsp_valid;
+  rz_xrsp_t                bank_rsp            [NumBanks];
+  logic     [   CuIdW-1:0] bank_rsp_cu         [NumBanks];
+  rz_lane_e                bank_rsp_lane       [NumBanks];
+  logic     [   NumCu-1:0] bank_credit_normal  [NumBanks];
+  logic     [   NumCu-1:0] bank_credit_reserved[NumBanks];
+  logic     [   NumCu-1:0] cu_rsp_valid;
+  rz_xrsp_t                cu_rsp              [   NumCu];
+
+  rz_xbar #(
+      .Cfg   (Cfg),
+      .xreq_t(rz_xreq_t),
+      .xrsp_t(rz_xrsp_t)
+  ) u_dut (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .cu_req_valid_i            (cu_req_valid),
+      .cu_req_i                  (cu_req),
+      .cu_req_bank_i             (cu_req_bank),
+      .cu_req_lane_i             (cu_req_lane),
+      .cu_req_credit_normal_o    (cu_credit_normal),
+      .cu_req_credit_reserved_o  (cu_credit_reserved),
+      .bank_req_valid_o          (bank_req_valid),
+      .bank_req_ready_i          (bank_req_ready),
+      .bank_req_o                (bank_req),
+      .bank_req_lane_o           (bank_req_lane),
+      .bank_done_valid_i         (bank_done_valid),
+      .bank_done_cu_i            (bank_done_cu),
+      .bank_done_lane_i          (bank_done_lane),
+      .bank_done_retry_i         (bank_done_retry),
+      .bank_rsp_valid_i          (bank_rsp_valid),
+      .bank_rsp_i                (bank_rsp),
+      .bank_rsp_cu_i             (bank_rsp_cu),
+      .bank_rsp_lane_i           (bank_rsp_lane),
+      .bank_rsp_credit_normal_o  (bank_credit_normal),
+      .bank_rsp_credit_reserved_o(bank_credit_reserved),
+      .cu_rsp_valid_o            (cu_rsp_valid),
+      .cu_rsp_o                  (cu_rsp)
+  );
+
+  // Traffic knobs, in percent where not stated
+  int unsigned send_pct;
+  int unsigned req_reserved_pct;
+  int unsigned ready_pct;
+  int unsigned retry_pct;
+  int unsigned done_min;
+  int unsigned done_max;
+  int unsigned rsp_pct;
+  int unsigned rsp_reserved_pct;
+  int          rsp_target;
+  bit          sending;
+  bit          spread_banks;
+  bit          first_cycle_burst;
+
+  // Stuck normal lane of CU 0 at bank 0, and the probes that pass it
+  bit          stuck_active;
+  bit          probe_request;
+  bit          probe_active;
+  int          probe_latency;
+  bit          rsp_probe_request;
+  bit          rsp_probe_active;
+  int          rsp_probe_latency;
+
+  // Single flits for the latency test
+  bit          single_req;
+  bit          single_rsp;
+  int unsigned single_cu;
+  int unsigned single_bank;
+  int unsigned single_lane;
+
+  // Scoreboard
+  typedef struct {
+    int unsigned cu;
+    int unsigned lane;
+    int          due;
+  } inflight_t;
+
+  rz_xreq_t  req_queue              [   NumCu] [NumBanks] [2] [$];
+  int        req_time               [   NumCu] [NumBanks] [2] [$];
+  bit        req_busy               [NumBanks] [   NumCu] [2];
+  inflight_t inflight               [NumBanks] [       $];
+  rz_xrsp_t  rsp_queue              [NumBanks] [   NumCu] [2] [$];
+  int        rsp_time               [NumBanks] [   NumCu] [2] [$];
+  bit        offer_held             [NumBanks];
+  rz_xreq_t  offer_last             [NumBanks];
+
+  // Statistics
+  int        cycle;
+  int        errors;
+  int        req_sent;
+  int        req_committed;
+  int        req_reserved_committed;
+  int        req_retries;
+  int        rsp_sent;
+  int        rsp_delivered;
+  int        rsp_reserved_delivered;
+  int        bank_accepts           [NumBanks];
+  int        cu_delivered           [   NumCu];
+  int        req_latency_max;
+  int        rsp_latency_max;
+  string     test_name;
+  string     config_name;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic bit pick(int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // Random flits, legal for their lane
+  function automatic rz_xreq_t random_req(int unsigned lane);
+    logic [ReqW+31:0] raw;
+    rz_xreq_t flit;
+    for (int unsigned i = 0; i < ReqW; i += 32) raw[i+:32] = $urandom();
+    flit = rz_xreq_t'(raw[ReqW-1:0]);
+    if (lane == Reserved) begin
+      flit.kind = pick(50) ? RZ_XREQ_WRITE : RZ_XREQ_DRAIN_DONE;
+      if (flit.kind == RZ_XREQ_WRITE) flit.drain = 1'b1;
+    end else begin
+      flit.kind = rz_xreq_kind_e'($urandom_range(3));
+    end
+    return flit;
+  endfunction
+
+  function automatic rz_xrsp_t random_rsp(int unsigned lane);
+    logic [RspW+31:0] raw;
+    rz_xrsp_t flit;
+    for (int unsigned i = 0; i < RspW; i += 32) raw[i+:32] = $urandom();
+    flit = rz_xrsp_t'(raw[RspW-1:0]);
+    flit.kind = (lane == Reserved) ? RZ_XRSP_DRAIN_CMD : rz_xrsp_kind_e'($urandom_range(3));
+    return flit;
+  endfunction
+
+  function automatic int unsigned capacity(int unsigned lane);
+    return (lane == Reserved) ? 1 : XbarDepth;
+  endfunction
+
+  function automatic bit req_credit(int unsigned cu, int unsigned bank, int unsigned lane);
+    return (lane == Reserved) ? cu_credit_reserved[cu][bank] : cu_credit_normal[cu][bank];
+  endfunction
+
+  function automatic bit rsp_credit(int unsigned bank, int unsigned cu, int unsigned lane);
+    return (lane == Reserved) ? bank_credit_reserved[bank][cu] : bank_credit_normal[bank][cu];
+  endfunction
+
+  function automatic void idle_inputs();
+    cu_req_valid    = '0;
+    bank_req_ready  = '0;
+    bank_done_valid = '0;
+    bank_done_retry = '0;
+    bank_rsp_valid  = '0;
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      cu_req[cu]      = random_req(Normal);
+      cu_req_bank[cu] = '0;
+      cu_req_lane[cu] = RZ_LANE_NORMAL;
+    end
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      bank_req_ready[bank] = pick(50);
+      bank_done_cu[bank]   = '0;
+      bank_done_lane[bank] = RZ_LANE_NORMAL;
+      bank_rsp[bank]       = random_rsp(Normal);
+      bank_rsp_cu[bank]    = '0;
+      bank_rsp_lane[bank]  = RZ_LANE_NORMAL;
+    end
+  endfunction
+
+  function automatic void clear_scoreboard();
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          req_queue[cu][bank][lane].delete();
+          req_time[cu][bank][lane].delete();
+          req_busy[bank][cu][lane] = 1'b0;
+          rsp_queue[bank][cu][lane].delete();
+          rsp_time[bank][cu][lane].delete();
+        end
+      end
+    end
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      inflight[bank].delete();
+      offer_held[bank] = 1'b0;
+    end
+    probe_active     = 1'b0;
+    rsp_probe_active = 1'b0;
+  endfunction
+
+  function automatic bit all_empty();
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (req_queue[cu][bank][lane].size() != 0) return 1'b0;
+          if (rsp_queue[bank][cu][lane].size() != 0) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void check_reset_outputs();
+    if (bank_req_valid != '0) fail("bank request valid during reset");
+    if (cu_rsp_valid != '0) fail("CU response valid during reset");
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      if (cu_credit_normal[cu] != '0 || cu_credit_reserved[cu] != '0) begin
+        fail($sformatf("CU %0d request credit during reset", cu));
+      end
+    end
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (bank_credit_normal[bank] != '0 || bank_credit_reserved[bank] != '0) begin
+        fail($sformatf("bank %0d response credit during reset", bank));
+      end
+    end
+  endfunction
+
+  // L1 side: the response delivered this cycle
+  function automatic void check_deliveries();
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      if (cu_rsp_valid[cu]) begin
+        rz_xrsp_t    got;
+        rz_xrsp_t    expected;
+        int unsigned bank;
+        int unsigned lane;
+        int          latency;
+        got  = cu_rsp[cu];
+        bank = int'(got.bank);
+        lane = (got.kind == RZ_XRSP_DRAIN_CMD) ? Reserved : Normal;
+        if (bank >= NumBanks) begin
+          fail($sformatf("CU %0d response from bank %0d out of range", cu, bank));
+        end else if (rsp_queue[bank][cu][lane].size() == 0) begin
+          fail($sformatf("CU %0d response from bank %0d lane %0d not sent", cu, bank, lane));
+        end else begin
+          expected = rsp_queue[bank][cu][lane].pop_front();
+          latency  = cycle - rsp_time[bank][cu][lane].pop_front();
+          if (got !== expected) begin
+            fail($sformatf(
+                 "CU %0d response from bank %0d lane %0d out of order or corrupt", cu, bank, lane));
+          end
+          if (latency > rsp_latency_max) rsp_latency_max = latency;
+          if (rsp_probe_active && cu == 0 && bank == 0 && lane == Reserved) begin
+            rsp_probe_active  = 1'b0;
+            rsp_probe_latency = latency;
+          end
+          rsp_delivered++;
+          cu_delivered[cu]++;
+          if (lane == Reserved) rsp_reserved_delivered++;
+        end
+      end
+    end
+  endfunction
+
+  // Credits must match the free slots of each buffer exactly
+  function automatic void check_credits();
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          bit free_req;
+          bit free_rsp;
+          free_req = req_queue[cu][bank][lane].size() < capacity(lane);
+          free_rsp = rsp_queue[bank][cu][lane].size() < capacity(lane);
+          if (req_credit(cu, bank, lane) && !free_req) begin
+            fail($sformatf("request credit overrun, CU %0d bank %0d lane %0d", cu, bank, lane));
+          end
+          if (!req_credit(cu, bank, lane) && free_req) begin
+            fail($sformatf("request credit lost, CU %0d bank %0d lane %0d", cu, bank, lane));
+          end
+          if (rsp_credit(bank, cu, lane) && !free_rsp) begin
+            fail($sformatf("response credit overrun, bank %0d CU %0d lane %0d", bank, cu, lane));
+          end
+          if (!rsp_credit(bank, cu, lane) && free_rsp) begin
+            fail($sformatf("response credit lost, bank %0d CU %0d lane %0d", bank, cu, lane));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Bank models: accept, report done or retry, send responses
+  function automatic void bank_side();
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      bit ready;
+
+      // Done for one request whose time has come
+      bank_done_valid[bank] = 1'b0;
+      bank_done_retry[bank] = 1'b0;
+      begin
+        int due_list[$];
+        for (int i = 0; i < inflight[bank].size(); i++) begin
+          if (inflight[bank][i].due <= cycle) due_list.push_back(i);
+        end
+        if (due_list.size() != 0) begin
+          int        index;
+          inflight_t entry;
+          bit        retry;
+          index = due_list[$urandom_range(due_list.size()-1)];
+          entry = inflight[bank][index];
+          inflight[bank].delete(index);
+          retry = pick(retry_pct);
+          if (stuck_active && bank == 0 && entry.cu == 0 && entry.lane == Normal) retry = 1'b1;
+          bank_done_valid[bank] = 1'b1;
+          bank_done_cu[bank] = CuIdW'(entry.cu);
+          bank_done_lane[bank] = (entry.lane == Reserved) ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+          bank_done_retry[bank] = retry;
+          req_busy[bank][entry.cu][entry.lane] = 1'b0;
+          if (retry) begin
+            req_retries++;
+          end else begin
+            void'(req_queue[entry.cu][bank][entry.lane].pop_front());
+            void'(req_time[entry.cu][bank][entry.lane].pop_front());
+            req_committed++;
+            if (entry.lane == Reserved) req_reserved_committed++;
+          end
+        end
+      end
+
+      // Offer held from the last cycle must not change
+      if (offer_held[bank] && (!bank_req_valid[bank] || bank_req[bank] !== offer_last[bank])) begin
+        fail($sformatf("bank %0d offer withdrawn or changed while not taken", bank));
+      end
+
+      // Accept the offered head
+      ready = pick(ready_pct);
+      bank_req_ready[bank] = ready;
+      offer_held[bank] = bank_req_valid[bank] && !ready;
+      offer_last[bank] = bank_req[bank];
+      if (bank_req_valid[bank] && ready) begin
+        rz_xreq_t    got;
+        int unsigned cu;
+        int unsigned lane;
+        got  = bank_req[bank];
+        cu   = int'(got.cu);
+        lane = (bank_req_lane[bank] == RZ_LANE_RESERVED) ? Reserved : Normal;
+        bank_accepts[bank]++;
+        if (cu >= NumCu) begin
+          fail($sformatf("bank %0d request from CU %0d out of range", bank, cu));
+        end else if (req_busy[bank][cu][lane]) begin
+          fail($sformatf(
+               "bank %0d offered CU %0d lane %0d while its head is in the bank", bank, cu, lane));
+        end else if (req_queue[cu][bank][lane].size() == 0) begin
+          fail($sformatf("bank %0d offered CU %0d lane %0d, nothing sent", bank, cu, lane));
+        end else begin
+          int latency;
+          if (got !== req_queue[cu][bank][lane][0]) begin
+            fail($sformatf(
+                 "bank %0d request from CU %0d lane %0d out of order or corrupt", bank, cu, lane));
+          end
+          latency = cycle - req_time[cu][bank][lane][0];
+          if (latency > req_latency_max) req_latency_max = latency;
+          if (probe_active && bank == 0 && cu == 0 && lane == Reserved) begin
+            probe_active  = 1'b0;
+            probe_latency = latency;
+          end
+          req_busy[bank][cu][lane] = 1'b1;
+          inflight[bank].push_back('{cu: cu, lane: lane,
+                                   due: cycle + int'($urandom_range(done_max, done_min))});
+        end
+      end
+
+      // Responses
+      bank_rsp_valid[bank] = 1'b0;
+      if (single_rsp && bank == single_bank) begin
+        single_rsp = 1'b0;
+        send_rsp(bank, single_cu, single_lane);
+      end else if (rsp_probe_request && bank == 0 && bank_credit_reserved[0][0]) begin
+        rsp_probe_request = 1'b0;
+        rsp_probe_active  = 1'b1;
+        send_rsp(0, 0, Reserved);
+      end else if (pick(rsp_pct) || first_cycle_burst) begin
+        int unsigned cu;
+        int unsigned lane;
+        cu   = (rsp_target >= 0) ? rsp_target : $urandom_range(NumCu - 1);
+        lane = pick(rsp_reserved_pct) ? Reserved : Normal;
+        if (rsp_credit(bank, cu, lane)) send_rsp(bank, cu, lane);
+      end
+    end
+  endfunction
+
+  function automatic void send_rsp(int unsigned bank, int unsigned cu, int unsigned lane);
+    rz_xrsp_t flit;
+    flit                 = random_rsp(lane);
+    bank_rsp_valid[bank] = 1'b1;
+    bank_rsp[bank]       = flit;
+    bank_rsp_cu[bank]    = CuIdW'(cu);
+    bank_rsp_lane[bank]  = (lane == Reserved) ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+    flit.bank            = BankIdW'(bank);
+    rsp_queue[bank][cu][lane].push_back(flit);
+    rsp_time[bank][cu][lane].push_back(cycle);
+    rsp_sent++;
+  endfunction
+
+  function automatic void send_req(int unsigned cu, int unsigned bank, int unsigned lane);
+    rz_xreq_t flit;
+    flit             = random_req(lane);
+    cu_req_valid[cu] = 1'b1;
+    cu_req[cu]       = flit;
+    cu_req_bank[cu]  = BankW'(bank);
+    cu_req_lane[cu]  = (lane == Reserved) ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+    flit.cu          = CuIdW'(cu);
+    req_queue[cu][bank][lane].push_back(flit);
+    req_time[cu][bank][lane].push_back(cycle);
+    req_sent++;
+  endfunction
+
+  // L1 models: at most one flit per cycle, only with a credit
+  function automatic void cu_side();
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      cu_req_valid[cu] = 1'b0;
+      cu_req[cu]       = random_req(Normal);
+      cu_req_bank[cu]  = BankW'($urandom_range(NumBanks - 1));
+      cu_req_lane[cu]  = pick(50) ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+
+      if (single_req && cu == single_cu) begin
+        single_req = 1'b0;
+        send_req(cu, single_bank, single_lane);
+      end else if (cu == 0 && probe_request && cu_credit_reserved[0][0]) begin
+        probe_request = 1'b0;
+        probe_active  = 1'b1;
+        send_req(0, 0, Reserved);
+      end else if (cu == 0 && stuck_active) begin
+        // Keep the normal lane to bank 0 full and use the other banks
+        if (cu_credit_normal[0][0]) begin
+          send_req(0, 0, Normal);
+        end else if (NumBanks > 1 && pick(send_pct)) begin
+          int unsigned bank;
+          bank = 1 + $urandom_range(NumBanks - 2);
+          if (cu_credit_normal[0][bank]) send_req(0, bank, Normal);
+        end
+      end else if ((sending && pick(send_pct)) || first_cycle_burst) begin
+        int unsigned lane;
+        int unsigned bank;
+        lane = pick(req_reserved_pct) ? Reserved : Normal;
+        bank = $urandom_range(NumBanks - 1);
+        if (spread_banks) begin
+          int unsigned open_banks[$];
+          for (int unsigned b = 0; b < NumBanks; b++) begin
+            if (req_credit(cu, b, lane)) open_banks.push_back(b);
+          end
+          if (open_banks.size() != 0) bank = open_banks[$urandom_range(open_banks.size()-1)];
+        end
+        if (req_credit(cu, bank, lane)) send_req(cu, bank, lane);
+      end
+    end
+    first_cycle_burst = 1'b0;
+  endfunction
+
+  // Every cycle is decided at the falling edge. The test sequences wait for
+  // cycle_done, so their knob changes take effect from the next cycle.
+  event cycle_done;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL xbar %s %s: watchdog at cycle %0d", config_name, test_name, cycle);
+      $fatal(1);
+    end
+    if (!rst_n) begin
+      check_reset_outputs();
+      idle_inputs();
+    end else begin
+      check_deliveries();
+      check_credits();
+      bank_side();
+      cu_side();
+    end
+    ->cycle_done;
+  end
+
+  task automatic step();
+    @(cycle_done);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) @(cycle_done);
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    step();
+    #1;
+    rst_n = 1'b0;
+    #1;
+    check_reset_outputs();
+    idle_inputs();
+    clear_scoreboard();
+    req_sent               = 0;
+    req_committed          = 0;
+    req_reserved_committed = 0;
+    req_retries            = 0;
+    rsp_sent               = 0;
+    rsp_delivered          = 0;
+    rsp_reserved_delivered = 0;
+    run(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void quiet_knobs();
+    sending           = 1'b0;
+    spread_banks      = 1'b0;
+    first_cycle_burst = 1'b0;
+    stuck_active      = 1'b0;
+    probe_request     = 1'b0;
+    rsp_probe_request = 1'b0;
+    single_req        = 1'b0;
+    single_rsp        = 1'b0;
+    send_pct          = 0;
+    req_reserved_pct  = 0;
+    ready_pct         = 100;
+    retry_pct         = 0;
+    done_min          = 1;
+    done_max          = 1;
+    rsp_pct           = 0;
+    rsp_reserved_pct  = 0;
+    rsp_target        = -1;
+  endfunction
+
+  function automatic void random_knobs();
+    sending          = 1'b1;
+    spread_banks     = pick(30);
+    send_pct         = $urandom_range(100, 10);
+    req_reserved_pct = $urandom_range(30);
+    ready_pct        = $urandom_range(100, 30);
+    retry_pct        = $urandom_range(40);
+    done_min         = $urandom_range(3, 1);
+    done_max         = done_min + $urandom_range(6);
+    rsp_pct          = $urandom_range(100, 10);
+    rsp_reserved_pct = $urandom_range(30);
+    rsp_target       = pick(20) ? $urandom_range(NumCu - 1) : -1;
+  endfunction
+
+  // Stop new traffic and wait until every flit has arrived exactly once
+  task automatic drain(int limit);
+    int start;
+    sending      = 1'b0;
+    stuck_active = 1'b0;
+    retry_pct    = 0;
+    rsp_pct      = 0;
+    start        = cycle;
+    while (!all_empty() || inflight_count() != 0) begin
+      if (cycle - start > limit) begin
+        fail("traffic did not drain");
+        return;
+      end
+      step();
+    end
+    run(20);
+  endtask
+
+  function automatic int inflight_count();
+    int count = 0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) count += inflight[bank].size();
+    return count;
+  endfunction
+
+  // Tests
+  task automatic test_random();
+    for (int phase = 0; phase < 8; phase++) begin
+      random_knobs();
+      run(1500);
+    end
+    drain(5000);
+    if (req_reserved_committed == 0 || rsp_reserved_delivered == 0) fail("reserved lanes unused");
+    if (req_retries == 0) fail("no retries exercised");
+    if (req_committed < 1000 || rsp_delivered < 1000) fail("too little traffic");
+    if (req_committed != req_sent || rsp_delivered != rsp_sent) fail("sent and delivered differ");
+  endtask
+
+  // The normal lane of CU 0 to bank 0 is full and retried forever while
+  // reserved flits pass it, first with no other reserved traffic, then with
+  // reserved traffic from every CU and bank.
+  task automatic test_reserved();
+    int others_before;
+    int accepts_before;
+    quiet_knobs();
+    sending      = 1'b1;
+    send_pct     = 60;
+    done_min     = 1;
+    done_max     = 4;
+    rsp_pct      = 100;
+    rsp_target   = 0;
+    stuck_active = 1'b1;
+    run(50);
+    if (cu_credit_normal[0][0]) fail("normal lane of CU 0 to bank 0 not full");
+
+    for (int round = 0; round < 8; round++) begin
+      if (round == 4) begin
+        req_reserved_pct = 30;
+        rsp_reserved_pct = 30;
+      end
+      accepts_before = req_committed;
+      probe_request = 1'b1;
+      rsp_probe_request = 1'b1;
+      others_before = req_retries;
+      run(40 + 4 * NumCu);
+      if (probe_request || probe_active) begin
+        fail($sformatf("round %0d: reserved request stuck behind the normal lane", round));
+      end else if (round < 4 && probe_latency > 2) begin
+        fail($sformatf(
+             "round %0d: reserved request took %0d cycles, alone in its class", round, probe_latency
+             ));
+      end else if (probe_latency > 2 + NumCu - 1) begin
+        fail($sformatf("round %0d: reserved request took %0d cycles", round, probe_latency));
+      end
+      if (rsp_probe_request || rsp_probe_active) begin
+        fail($sformatf("round %0d: drain command not delivered", round));
+      end else if (round < 4 && rsp_probe_latency > 2) begin
+        fail(
+            $sformatf(
+            "round %0d: drain command took %0d cycles, alone in its class", round, rsp_probe_latency
+            ));
+      end else if (rsp_probe_latency > 2 + NumBanks - 1) begin
+        fail($sformatf("round %0d: drain command took %0d cycles", round, rsp_probe_latency));
+      end
+      if (req_retries == others_before) fail("stuck head of CU 0 not retried");
+      if (req_committed == accepts_before) fail("other traffic stopped while one lane is stuck");
+      if (cu_credit_normal[0][0]) fail("normal lane of CU 0 to bank 0 drained while stuck");
+    end
+    drain(5000);
+    if (req_committed != req_sent || rsp_delivered != rsp_sent) fail("sent and delivered differ");
+  endtask
+
+  // A (CU, lane) head can be offered once per done latency plus two cycles,
+  // and a credit comes back one cycle after the done. Small builds have too
+  // few CUs per bank to reach one flit per cycle, so their floor is scaled.
+  task automatic test_throughput(output string figure);
+    localparam int unsigned DoneLatency = 2;
+    localparam int Window = 4000;
+    int accepts_before [NumBanks];
+    int delivered_before;
+    real    bank_min;
+    real    bank_sum;
+    real    request_floor;
+    real    response_floor;
+    real    response_rate;
+    real    pair_rate;
+
+    quiet_knobs();
+    sending      = 1'b1;
+    spread_banks = 1'b1;
+    send_pct     = 100;
+    done_min     = DoneLatency;
+    done_max     = DoneLatency;
+    rsp_pct      = 100;
+    rsp_target   = 0;
+    run(200);
+    for (int unsigned bank = 0; bank < NumBanks; bank++) accepts_before[bank] = bank_accepts[bank];
+    delivered_before = cu_delivered[0];
+    run(Window);
+
+    bank_min = 1.0;
+    bank_sum = 0.0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      real rate;
+      rate = real'(bank_accepts[bank] - accepts_before[bank]) / real'(Window);
+      bank_sum += rate;
+      if (rate < bank_min) bank_min = rate;
+    end
+    response_rate = real'(cu_delivered[0] - delivered_before) / real'(Window);
+    pair_rate = 1.0 / real'(DoneLatency + 2);
+    if (real'(XbarDepth) / real'(DoneLatency + 3) < pair_rate) begin
+      pair_rate = real'(XbarDepth) / real'(DoneLatency + 3);
+    end
+    request_floor = 0.95 * ((real'(NumCu) * pair_rate >= 1.0) ? 1.0 : real'(NumCu) * pair_rate);
+    response_floor = 0.95 * ((NumBanks * XbarDepth >= 2) ? 1.0 : 0.5);
+    figure = $sformatf(
+        {
+          "accepted per bank per cycle min %0.3f mean %0.3f (floor %0.3f),",
+          " responses into one L1 per cycle %0.3f (floor %0.3f)"
+        },
+        bank_min,
+        bank_sum / real'(NumBanks),
+        request_floor,
+        response_rate,
+        response_floor
+    );
+    if (bank_min < request_floor) fail($sformatf("bank throughput %0.3f", bank_min));
+    if (response_rate < response_floor) fail($sformatf("L1 throughput %0.3f", response_rate));
+    drain(5000);
+  endtask
+
+  // Idle latency of one flit each way, against the two cycles planned
+  task automatic test_latency(output string figure);
+    quiet_knobs();
+    for (int trial = 0; trial < 4 * NumCu; trial++) begin
+      single_cu   = $urandom_range(NumCu - 1);
+      single_bank = $urandom_range(NumBanks - 1);
+      single_lane = pick(50) ? Reserved : Normal;
+      single_req  = 1'b1;
+      single_rsp  = 1'b1;
+      run(8);
+    end
+    drain(100);
+    figure = $sformatf("request %0d cycles, response %0d cycles", req_latency_max, rsp_latency_max);
+    if (req_latency_max > 2) fail($sformatf("request latency %0d", req_latency_max));
+    if (rsp_latency_max > 2) fail($sformatf("response latency %0d", rsp_latency_max));
+    if (req_committed != 4 * NumCu || rsp_delivered != 4 * NumCu) fail("flits lost");
+  endtask
+
+  // Resets in mid-traffic, each followed by traffic in the first cycle out
+  task automatic test_reset();
+    for (int round = 0; round < 6; round++) begin
+      random_knobs();
+      run($urandom_range(400, 20));
+      apply_reset($urandom_range(4, 1));
+      first_cycle_burst = 1'b1;
+      step();
+      if (req_sent != NumCu) fail("a CU could not send in the first cycle after reset");
+      if (rsp_sent != NumBanks) fail("a bank could not send in the first cycle after reset");
+    end
+    random_knobs();
+    run(500);
+    drain(5000);
+    if (req_committed != req_sent || rsp_delivered != rsp_sent) fail("sent and delivered differ");
+  endtask
+
+  initial begin
+    string figure;
+    figure = "";
+    errors = 0;
+    cycle = 0;
+    config_name = $sformatf("%0dx%0d depth %0d", NumCu, NumBanks, XbarDepth);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    quiet_knobs();
+    idle_inputs();
+    clear_scoreboard();
+    run(3);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "random": test_random();
+      "reserved": test_reserved();
+      "throughput": test_throughput(figure);
+      "latency": test_latency(figure);
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (figure == "") begin
+      figure = $sformatf(
+          "%0d requests (%0d reserved, %0d retries), %0d responses (%0d reserved)",
+          req_committed,
+          req_reserved_committed,
+          req_retries,
+          rsp_delivered,
+          rsp_reserved_delivered
+      );
+    end
+
+    if (errors == 0) begin
+      $display("PASS xbar %s %s %s", config_name, test_name, figure);
+      $finish;
+    end else begin
+      $display("FAIL xbar %s %s: %0d errors %s", config_name, test_name, errors, figure);
+      $fatal(1);
+    end
+  end
+
+endmodule

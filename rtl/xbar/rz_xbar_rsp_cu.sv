@@ -1,0 +1,167 @@
+// Response side of one CU: a crosspoint FIFO and a reserved slot per bank,
+// feeding one output register. The L1 takes a response every cycle, so a head
+// is popped as soon as it wins, drain commands ahead of normal responses and
+// each class round-robin over the banks.
+module rz_xbar_rsp_cu
+  import rz_pkg::*;
+#(
+    parameter type xrsp_t = rz_xrsp_t,
+    parameter int unsigned NumBanks = 8,
+    parameter int unsigned Depth = 2,
+    localparam int unsigned LevelW = $clog2(Depth + 1),
+    localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pushes from the banks
+    input logic  [NumBanks-1:0] push_normal_i,
+    input logic  [NumBanks-1:0] push_reserved_i,
+    input xrsp_t                push_flit_i    [NumBanks],
+
+    // Delivery to the L1
+    output logic  rsp_valid_o,
+    output xrsp_t rsp_o,
+
+    // Pops, one credit each
+    output logic [NumBanks-1:0] pop_normal_o,
+    output logic [NumBanks-1:0] pop_reserved_o,
+
+    // Buffer fill levels
+    output logic [LevelW-1:0] level_normal_o  [NumBanks],
+    output logic              level_reserved_o[NumBanks]
+);
+
+  localparam int unsigned FlitW = $bits(xrsp_t);
+
+  // Crosspoint buffers
+  logic  [NumBanks-1:0] head_normal_valid;
+  logic  [NumBanks-1:0] head_reserved_valid;
+  logic  [NumBanks-1:0] push_normal_ready;
+  logic  [NumBanks-1:0] push_reserved_ready;
+  xrsp_t                head_normal         [NumBanks];
+  xrsp_t                head_reserved       [NumBanks];
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    rz_fifo #(
+        .data_t(xrsp_t),
+        .Depth (Depth)
+    ) u_normal (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push_normal_i[bank]),
+        .push_ready_o(push_normal_ready[bank]),
+        .push_data_i (push_flit_i[bank]),
+        .pop_valid_o (head_normal_valid[bank]),
+        .pop_ready_i (pop_normal_o[bank]),
+        .pop_data_o  (head_normal[bank]),
+        .count_o     (level_normal_o[bank])
+    );
+
+    rz_fifo #(
+        .data_t(xrsp_t),
+        .Depth (1)
+    ) u_reserved (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push_reserved_i[bank]),
+        .push_ready_o(push_reserved_ready[bank]),
+        .push_data_i (push_flit_i[bank]),
+        .pop_valid_o (head_reserved_valid[bank]),
+        .pop_ready_i (pop_reserved_o[bank]),
+        .pop_data_o  (head_reserved[bank]),
+        .count_o     (level_reserved_o[bank])
+    );
+  end
+
+  // Arbitration
+  logic [NumBanks-1:0] grant_normal;
+  logic [NumBanks-1:0] grant_reserved;
+  logic [   BankW-1:0] grant_normal_idx;
+  logic [   BankW-1:0] grant_reserved_idx;
+  logic                any_normal;
+  logic                any_reserved;
+
+  if (NumBanks > 1) begin : g_arb
+    rz_rr_arb #(
+        .N(NumBanks)
+    ) u_arb_reserved (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (head_reserved_valid),
+        .advance_i    (1'b1),
+        .grant_o      (grant_reserved),
+        .grant_idx_o  (grant_reserved_idx),
+        .grant_valid_o(any_reserved)
+    );
+
+    rz_rr_arb #(
+        .N(NumBanks)
+    ) u_arb_normal (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (head_normal_valid),
+        .advance_i    (!any_reserved),
+        .grant_o      (grant_normal),
+        .grant_idx_o  (grant_normal_idx),
+        .grant_valid_o(any_normal)
+    );
+  end else begin : g_single_bank
+    assign grant_reserved     = head_reserved_valid;
+    assign grant_normal       = head_normal_valid;
+    assign grant_reserved_idx = '0;
+    assign grant_normal_idx   = '0;
+    assign any_reserved       = head_reserved_valid[0];
+    assign any_normal         = head_normal_valid[0];
+  end
+
+  assign pop_reserved_o = grant_reserved;
+  assign pop_normal_o   = any_reserved ? '0 : grant_normal;
+
+  // Head select, one-hot over both lanes
+  logic  [FlitW-1:0] selected_bits;
+  xrsp_t             selected;
+
+  always_comb begin
+    selected_bits = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      selected_bits |= {FlitW{pop_reserved_o[bank]}} & head_reserved[bank];
+      selected_bits |= {FlitW{pop_normal_o[bank]}} & head_normal[bank];
+    end
+    selected      = xrsp_t'(selected_bits);
+    selected.bank = BankIdW'(any_reserved ? grant_reserved_idx : grant_normal_idx);
+  end
+
+  // Output register
+  logic  rsp_valid_q;
+  xrsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rsp_valid_q <= 1'b0;
+    else rsp_valid_q <= any_reserved || any_normal;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (any_reserved || any_normal) rsp_q <= selected;
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o       = rsp_q;
+
+`ifndef SYNTHESIS
+  push_normal_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (push_normal_i & ~push_normal_ready) == '0);
+  push_reserved_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (push_reserved_i & ~push_reserved_ready) == '0);
+  pop_has_head_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((pop_normal_o & ~head_normal_valid) | (pop_reserved_o & ~head_reserved_valid)) == '0);
+  one_pop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pop_normal_o, pop_reserved_o}));
+  rsp_low_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !rsp_valid_o);
+`endif
+
+endmodule
