@@ -7,7 +7,7 @@ TOP_F := rtl/rz_scc.f
 # Shipped builds: NumCu NumBanks DetEntries
 BUILDS := 16x8x256 4x2x64 2x1x64
 
-.PHONY: all lint elab test latency model clean
+.PHONY: all lint elab test mutants clean
 
 all: lint elab test
 
@@ -56,6 +56,19 @@ test:
 	    echo "FAIL $$t (target missing)"; rc=1; \
 	  fi; \
 	done; exit $$rc
+
+# Deliberate one-line faults, each applied to a copy of the tree. A survivor
+# is reported as a known issue, and a row that does not build fails.
+MUTANT_JOBS ?= 4
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
+	  xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh > $(BUILD)/mutants/results.txt; \
+	sort $(BUILD)/mutants/results.txt | awk '\
+	  / killed$$/ { sub(/: killed$$/, ""); print "PASS mutant " $$0 ": killed"; next } \
+	  / survived$$/ { sub(/: survived$$/, ""); print "KNOWN mutant " $$0 ": survived"; next } \
+	  { print "FAIL mutant " $$0; bad = 1 } \
+	  END { exit bad }'
 
 clean:
 	rm -rf $(BUILD)

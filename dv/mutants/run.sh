@@ -30,17 +30,18 @@ if [ "$current" != "$old" ]; then
 fi
 LINE=$line NEW=$new perl -i -pe 'if ($. == $ENV{LINE}) { /^(\s*)/; $_ = "$1$ENV{NEW}\n" }' "$work/$file"
 
-# A build error is not a kill, so compiler and Verilator errors are told apart
-# from failing tests by their messages.
-timeout "$limit" make -C "$work" --no-print-directory "$target" > "$work/run.log" 2>&1
+# A kill is a test that ran and failed, shown by a FAIL line that is not
+# about a build log. Anything else that stops make is a harness or build error.
+# The test field may carry make variables after the target name.
+# shellcheck disable=SC2086
+timeout "$limit" make -C "$work" --no-print-directory $target > "$work/run.log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   result="timeout"
-elif cat "$work/run.log" $(find "$work/build" -name 'build*.log' 2>/dev/null) |
-    grep -qE '%Error(-[A-Z0-9]+)?: .*:[0-9]+:[0-9]+:|Exiting due to|error:|build failed|No rule to make'; then
-  result="not built"
-elif [ $status -ne 0 ]; then
+elif grep -E '^FAIL ' "$work/run.log" | grep -qvE 'build\.log|build failed|target missing'; then
   result="killed"
+elif [ $status -ne 0 ]; then
+  result="not built"
 else
   result="survived"
 fi

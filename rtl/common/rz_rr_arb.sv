@@ -6,7 +6,10 @@ module rz_rr_arb #(
     input  logic            clk_i,
     input  logic            rst_ni,
     input  logic [N-1:0]    req_i,
+    // A single requester has no pointer to move
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            advance_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [N-1:0]    grant_o,
     output logic [IdxW-1:0] grant_idx_o,
     output logic            grant_valid_o
