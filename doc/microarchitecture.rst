@@ -105,3 +105,94 @@ The memory port gives every MSHR its own read ID, ``{bank within port, mshr}``,
 and writes back on one ID per bank, ``{bank within port, 6'd0}``. A read of a
 line is not sent while a write-back of the same line is queued or waiting for
 its B response.
+
+L1 data cache
+-------------
+
+The L1 is a three-stage pipeline. The front end picks one operation per cycle
+(fill work first, then internal answers, then the CU request) and reads the
+tags. Stage 1 compares tags, consults the miss table and the WCB, and reads
+or writes the data RAM. Stage 2 answers the CU, which is why the CU never sees
+more than one response per cycle. A store hit is a read-merge-write on the
+maskless data RAM, so every store takes a second pipeline slot.
+
+A fill writes its victim way whether or not it may install, and the loads
+waiting on it re-read that way back to back before anything else enters. So a
+no-install entry still answers its own loads, and a later store can never
+leak into an earlier waiter's answer. A WCB entry stays allocated until the
+bank acknowledges it, and its index is the write's ``id``. The drain engine
+therefore only has to wait for the entries it marked at the snapshot.
+
+Each bank has an ordered normal queue and a drain queue in the L1, and one
+bank with a credit is picked round-robin each cycle. A normal-lane request for
+a line whose drain write is on the reserved lane waits for that write's
+acknowledgment, so a line is never in flight on both lanes.
+
+Two behaviours go beyond the plan. Writes that were already queued before a
+snapshot (by the high-water mark, the age limit or a same-line drain) leave
+with ``drain`` low, and the drain still waits for their acknowledgments. A
+system-scope release fence sends ``RZ_XREQ_FENCE`` to every bank after its
+drain, so that the banks can do the all-bank write-back once it exists.
+
+Crossbar
+--------
+
+Every (CU, bank) pair has an ``rz_fifo`` of ``xbar_depth`` entries for the
+normal lane and a one-entry FIFO for the reserved slot, both at the bank side.
+Credit bits are flops at the CU side. A send takes a credit in the same cycle,
+and the credit comes back in the cycle of a done without retry. Each bank has
+two round-robin arbiters (reserved first) and an offer register, and each
+(CU, lane) has a busy bit from the offer until its done. The response network
+mirrors this with one output register per L1. Each direction takes exactly two
+cycles.
+
+A bank must report done no earlier than the cycle after it accepts a flit. A
+given (CU, lane) can be offered again two cycles after its done, so a build
+with very few CUs per bank cannot fill its banks (2 CUs and 1 bank reach 0.4
+flits per cycle). With 16 CUs and 8 banks every bank accepts one flit per
+cycle. The default build holds about 449,000 bits of crosspoint buffers.
+
+L2 bank
+-------
+
+Accesses flow through five stages, one per cycle. T reads the tags and
+matches the MSHRs, D decides hit or miss and reads the data array, M writes
+the tag and dirty rows and answers reads, A runs the atomic unit and the
+write merge, and W hands merged lines to the write-retire buffer. A request
+waits in T while an older access to its set is in D, or in M when that access
+writes rows or a line, and W forwards its merged line into the D read.
+
+Tags and dirty masks are stored one row per set, split over four sub-banks by
+``set[1:0]`` like the data. A read hit never touches the dirty-mask RAM, and a
+dirty mask only counts while its line is partial or dirty.
+
+A line read that finds a partial line does not merge the fill under the dirty
+bytes. The bank writes the dirty bytes back, refetches the line into the same
+way, and holds the memory read until that write-back has reached the memory
+port, which then orders the read behind the write's B response. The rule that
+a fill never overwrites dirty bytes therefore holds trivially, at the cost of
+one extra write-back on this rare path.
+
+Each MSHR has four targets, held in a 256-entry RAM. A write is acknowledged
+when it joins a list. A request to an MSHR whose fill failed retries until
+that MSHR has drained, rather than joining it. CUs refused an MSHR are owed
+one and get freed MSHRs round-robin. The response queue has eight entries and
+sends the oldest entry whose CU has a credit, with at most four per CU. When
+it runs short of room, a crossbar request is retried and a replay waits in T.
+
+Memory port
+-----------
+
+Reads go out on one ID per MSHR, and each R beat is registered and steered
+back by its ID. Write-backs pass through an in-order queue whose data sits in
+an ``rz_ram_1r1w``, and each waits afterwards in a 128-entry outstanding-write
+table until its B response. The W burst of a write-back starts only after its
+AW.
+
+Every read is compared with the table. A read that matches a write-back is
+parked in one of four slots until exactly the write-backs it matched have
+their B responses, and later reads pass it. The compare uses the low 24
+line-address bits, so two lines 1 GiB apart may hold a read longer than needed
+but never out of order. A drain completes one cycle after the last B it needs,
+and a write-back handed over in the same cycle as the drain request is
+covered.
