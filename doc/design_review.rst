@@ -152,7 +152,9 @@ Findings of the second review
 -----------------------------
 
 These cases were found by reading the plan. They are settled in the
-specification and the protocol model, and each one gets a directed test.
+specification and the protocol model, and each one gets a directed test. The
+last two rows were found by the pipeline model of the promotion protocol
+rather than by reading.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +173,8 @@ specification and the protocol model, and each one gets a directed test.
      - Pending and writer masks are kept per 4-byte half. An 8-byte access
        uses both halves, and a half that an allocating write did not touch
        starts with every CU in its writer mask.
-     - protocol model. Top-level test open: needs the detector
+     - ``make model`` (message model, scenario 2), ``promo_shared_word_mask``
+       case, which waits for the detector
    * - DR20
      - Relaxed system-scope atomics stay in the L2. A host polling memory never
        sees a flag stored that way, and a poll loop never sees the host's
@@ -188,7 +191,8 @@ specification and the protocol model, and each one gets a directed test.
      - high
      - A release never clears a pending bit. Only a completed drain that
        covers every processed release of that CU does.
-     - protocol model. Top-level test open: needs the detector
+     - ``make model`` (message model, scenario 3),
+       ``promo_agent_release_pending`` case, which waits for the detector
    * - DR22
      - A store joins the target list of a miss allocated before an invalidate
        walk and is acknowledged. The miss becomes no-install and the store's
@@ -205,4 +209,24 @@ specification and the protocol model, and each one gets a directed test.
      - A per-CU seen bit per entry half, set when that CU's flagged response
        leaves with no other writer since, and cleared by another CU's write.
        While it is set the invalidate flag is left off.
-     - protocol model. Top-level test open: needs the detector
+     - ``make model`` (message model, scenario 8). Top-level test open: needs
+       the detector
+   * - DR24
+     - The detector is read in the tag stage and written in the data stage, and
+       the plan names no stall or bypass between them. A release and an
+       acquire to one entry that replay back to back after a miss let the
+       acquire leave before Y drains.
+     - high
+     - The tag-stage read takes the data-stage write of the same set by
+       bypass in the same cycle.
+     - ``make model`` (pipeline model, scenario 1),
+       ``promo_detector_back_to_back`` case, which waits for the detector
+   * - DR25
+     - A refused atomic leaves a gap in a stream of same-line atomics. If
+       forwarding only covers the access just ahead, the next atomic reads
+       the array before the older result has been written.
+     - high
+     - An atomic in the tag stage goes on behind older same-line atomics in
+       any later stage, taking the newest line by bypass.
+     - ``make model`` (pipeline model, scenario 1),
+       ``promo_atomic_refused_gap`` case

@@ -2,12 +2,16 @@
 -- crossbar lanes, detector slices and promotion buffers, one bank step per access.
 
 const
-  -- selected by dv/murphi/model.mk
-  SCENARIO : 1;
+  -- selected by dv/murphi/model.mk; 0 checks every scenario in one run
+  SCENARIO : 0;
+  NUM_SCENARIOS : 8;
   -- review case 1: pending and writer masks per 4-byte half
   FIX_HALF_MASKS : true;
   -- review case 3: an agent or system release never clears a pending bit
   FIX_AGENT_KEEPS_PENDING : true;
+  -- review case 5 (performance): a per-CU seen bit per entry half skips the
+  -- invalidate once the CU has been invalidated and no other CU wrote since
+  FIX_SEEN_BIT : true;
 
   NUM_CU : 3;
   NUM_WF : 2;
@@ -128,6 +132,7 @@ type
   thread_t : record
     state : thread_state_t;
     pc : pc_t;
+    instr : instr_t;
     word : word_t;
     aop : aop_t;
     order : order_t;
@@ -146,6 +151,7 @@ type
     key : key_t;
     pending : array [half_t] of array [cu_t] of boolean;
     writer : array [half_t] of array [cu_t] of boolean;
+    seen : array [half_t] of array [cu_t] of boolean;
   end;
 
   waits_t : array [cu_t] of wait_t;
@@ -156,10 +162,12 @@ type
     wf : wf_t;
     fence : boolean;
     inval : boolean;
+    seen_half : half_t;    -- sets the seen bit when it leaves, unless undefined
     wait : waits_t;
   end;
 
 var
+  scenario : 1..NUM_SCENARIOS;
   thread : array [cu_t] of array [wf_t] of thread_t;
   l1 : array [cu_t] of l1_t;
   req_normal : array [cu_t] of array [bank_t] of req_lane_t;
@@ -184,8 +192,8 @@ var
 
 function layout() : 0..2;
 begin
-  if SCENARIO = 2 then return LAYOUT_SAME_WORD;
-  elsif SCENARIO = 4 then return LAYOUT_SAME_SET;
+  if scenario = 2 then return LAYOUT_SAME_WORD;
+  elsif scenario = 4 then return LAYOUT_SAME_SET;
   else return LAYOUT_SPLIT;
   endif;
 end;
@@ -220,14 +228,12 @@ var i : instr_t;
 begin
   set_instr(i, OP_END, 0, false, false, false, false);
 
-  -- 1: message passing on a wg flag, every release kind, two consumers
-  -- (acquire and relaxed load plus acquire fence), acquire by the releaser
-  if SCENARIO = 1 then
+  -- 1: message passing on a wg flag with every release kind, and an
+  -- acquire by a second wavefront of the releasing CU (never promoted)
+  if scenario = 1 then
     if c = 1 & w = 0 then
       if pc = 0 then set_instr(i, OP_STORE, 0, false, false, false, false);
       elsif pc = 1 then set_instr(i, OP_RELEASE, 0, true, true, true, true);
-      elsif pc = 2 then set_instr(i, OP_STORE, 0, false, false, false, false);
-      elsif pc = 3 then set_instr(i, OP_RELEASE, 0, true, true, false, false);
       endif;
     elsif c = 1 & w = 1 then
       if pc = 0 then set_instr(i, OP_ACQUIRE, 0, true, false, false, false);
@@ -238,15 +244,10 @@ begin
       elsif pc = 1 then set_instr(i, OP_ACQUIRE, 0, true, true, true, false);
       elsif pc = 2 then set_instr(i, OP_LOAD, 0, false, false, false, false);
       endif;
-    elsif c = 2 & w = 0 then
-      if pc = 0 then set_instr(i, OP_RELAXED, 0, true, false, false, false);
-      elsif pc = 1 then set_instr(i, OP_FENCE_ACQ, 0, false, false, false, false);
-      elsif pc = 2 then set_instr(i, OP_LOAD, 0, false, false, false, false);
-      endif;
     endif;
 
   -- 2: review case 1, flags A and B in one 8-byte word
-  elsif SCENARIO = 2 then
+  elsif scenario = 2 then
     if c = 1 & w = 0 then
       if pc = 0 then set_instr(i, OP_STORE, 0, false, false, false, false);
       elsif pc = 1 then set_instr(i, OP_RELEASE, 1, true, true, false, false);
@@ -263,7 +264,7 @@ begin
     endif;
 
   -- 3: review case 3, agent release and wg release from two wavefronts of Y
-  elsif SCENARIO = 3 then
+  elsif scenario = 3 then
     if c = 1 & w = 0 then
       if pc = 0 then set_instr(i, OP_RELEASE, 0, false, false, true, true);
       endif;
@@ -279,7 +280,7 @@ begin
     endif;
 
   -- 4: detector eviction racing an acquire to the evicted entry
-  elsif SCENARIO = 4 then
+  elsif scenario = 4 then
     if c = 1 & w = 0 then
       if pc = 0 then set_instr(i, OP_STORE, 0, false, false, false, false);
       elsif pc = 1 then set_instr(i, OP_RELEASE, 0, true, true, false, false);
@@ -300,7 +301,7 @@ begin
     endif;
 
   -- 5: two banks order drains of one CU with a store between the commands
-  elsif SCENARIO = 5 then
+  elsif scenario = 5 then
     if c = 1 & w = 0 then
       if pc = 0 then set_instr(i, OP_STORE, 0, false, false, false, false);
       elsif pc = 1 then set_instr(i, OP_RELEASE, 0, true, false, false, false);
@@ -321,7 +322,7 @@ begin
 
   -- 6: wg barrier on a counter (release RMW then acquire) and a
   -- release fence followed by a relaxed flag store
-  elsif SCENARIO = 6 then
+  elsif scenario = 6 then
     if c = 1 & w = 0 then
       if pc = 0 then set_instr(i, OP_STORE, 0, false, false, false, false);
       elsif pc = 1 then set_instr(i, OP_RELEASE, 0, false, true, false, false);
@@ -340,6 +341,45 @@ begin
       elsif pc = 2 then set_instr(i, OP_RELAXED, 0, false, true, true, false);
       endif;
     endif;
+
+  -- 7: two CUs promoting against one releaser at once, one of them with a
+  -- relaxed load and an acquire fence, and a second release after the command
+  elsif scenario = 7 then
+    if c = 1 & w = 0 then
+      if pc = 0 then set_instr(i, OP_STORE, 0, false, false, false, false);
+      elsif pc = 1 then set_instr(i, OP_RELEASE, 0, true, false, false, false);
+      elsif pc = 2 then set_instr(i, OP_STORE, 0, false, false, false, false);
+      elsif pc = 3 then set_instr(i, OP_RELEASE, 0, false, true, false, false);
+      endif;
+    elsif c = 0 & w = 0 then
+      if pc = 0 then set_instr(i, OP_LOAD, 0, false, false, false, false);
+      elsif pc = 1 then set_instr(i, OP_ACQUIRE, 0, true, false, false, false);
+      elsif pc = 2 then set_instr(i, OP_LOAD, 0, false, false, false, false);
+      endif;
+    elsif c = 2 & w = 0 then
+      if pc = 0 then set_instr(i, OP_RELAXED, 0, true, false, false, false);
+      elsif pc = 1 then set_instr(i, OP_FENCE_ACQ, 0, false, false, false, false);
+      elsif pc = 2 then set_instr(i, OP_LOAD, 0, false, false, false, false);
+      endif;
+    endif;
+
+  -- 8: repeated acquires by X with the seen bit, racing releases of Y and Z
+  elsif scenario = 8 then
+    if c = 0 & w = 0 then
+      if pc = 0 then set_instr(i, OP_ACQUIRE, 0, true, false, false, false);
+      elsif pc = 1 then set_instr(i, OP_LOAD, 0, false, false, false, false);
+      elsif pc = 2 then set_instr(i, OP_ACQUIRE, 0, false, true, false, false);
+      elsif pc = 3 then set_instr(i, OP_LOAD, 0, false, false, false, false);
+      endif;
+    elsif c = 1 & w = 0 then
+      if pc = 0 then set_instr(i, OP_STORE, 0, false, false, false, false);
+      elsif pc = 1 then set_instr(i, OP_RELEASE, 0, true, true, false, false);
+      endif;
+    elsif c = 2 & w = 0 then
+      if pc = 0 then set_instr(i, OP_STORE, 0, false, false, false, false);
+      elsif pc = 1 then set_instr(i, OP_RELEASE, 0, false, true, false, false);
+      endif;
+    endif;
   endif;
   return i;
 end;
@@ -355,7 +395,7 @@ end;
 
 function current(c : cu_t; w : wf_t) : instr_t;
 begin
-  return program(c, w, thread[c][w].pc);
+  return thread[c][w].instr;
 end;
 
 function op_at(c : cu_t; w : wf_t; pc : pc_t) : op_t;
@@ -367,14 +407,12 @@ end;
 
 function cur_op(c : cu_t; w : wf_t) : op_t;
 begin
-  return op_at(c, w, thread[c][w].pc);
+  return thread[c][w].instr.op;
 end;
 
 function cur_word(c : cu_t; w : wf_t) : word_t;
-var i : instr_t;
 begin
-  i := program(c, w, thread[c][w].pc);
-  return i.word;
+  return thread[c][w].instr.word;
 end;
 
 ---------------------------------------------------------------------------
@@ -467,6 +505,7 @@ end;
 procedure advance(c : cu_t; w : wf_t);
 begin
   thread[c][w].pc := thread[c][w].pc + 1;
+  thread[c][w].instr := program(c, w, thread[c][w].pc);
   undefine thread[c][w].word;
   undefine thread[c][w].aop;
   undefine thread[c][w].order;
@@ -521,6 +560,9 @@ end;
 procedure allocate(b : bank_t; w : word_t);
 begin
   if det[b].valid then
+    for p : promo_t do
+      if promo[b][p].valid then undefine promo[b][p].seen_half; endif;
+    endfor;
     for h : half_t do
       for y : cu_t do
         if det[b].pending[h][y] then
@@ -535,6 +577,7 @@ begin
     for y : cu_t do
       det[b].pending[h][y] := false;
       det[b].writer[h][y] := true;
+      det[b].seen[h][y] := false;
     endfor;
   endfor;
 end;
@@ -548,11 +591,12 @@ begin
 end;
 
 procedure park_or_respond(b : bank_t; x : cu_t; wf : wf_t; fence : boolean;
-                          inval : boolean; wt : waits_t);
+                          inval : boolean; wt : waits_t; seen : boolean; h : half_t);
 var r : rsp_t;
     free : boolean;
 begin
   if forall y : cu_t do wt[y] = WAIT_NONE endforall then
+    if seen then det[b].seen[h][x] := true; endif;
     undefine r;
     if fence then r.kind := RS_FENCE; else r.kind := RS_ATOMIC; r.inval := inval; endif;
     r.wf := wf;
@@ -568,6 +612,7 @@ begin
         promo[b][p].fence := fence;
         if fence then undefine promo[b][p].inval; else promo[b][p].inval := inval; endif;
         promo[b][p].wait := wt;
+        if seen then promo[b][p].seen_half := h; else undefine promo[b][p].seen_half; endif;
       endif;
     endfor;
     assert free "promotion buffer overflow";
@@ -620,11 +665,22 @@ begin
     else
       det[b].writer[h][x] := true;
     endif;
+    -- another CU's write clears the seen bits, also of responses still parked
+    for y : cu_t do
+      if y != x then det[b].seen[h][y] := false; endif;
+    endfor;
+    for p : promo_t do
+      if promo[b][p].valid then
+        if promo[b][p].cu != x & !isundefined(promo[b][p].seen_half) then
+          if promo[b][p].seen_half = h then undefine promo[b][p].seen_half; endif;
+        endif;
+      endif;
+    endfor;
   endif;
 
   -- acquire half
   if is_acquire(r.order) then
-    inval := !(hit & writer_only(b, h, x));
+    inval := !(hit & (writer_only(b, h, x) | (FIX_SEEN_BIT & det[b].seen[h][x])));
     for y : cu_t do
       wt[y] := WAIT_NONE;
       if y != x then
@@ -632,10 +688,10 @@ begin
         wt[y] := wait_max(wt[y], evict_wait[b][y]);
       endif;
     endfor;
-    park_or_respond(b, x, r.wf, false, inval, wt);
+    park_or_respond(b, x, r.wf, false, inval, wt, FIX_SEEN_BIT & hit & inval, h);
   else
     for y : cu_t do wt[y] := WAIT_NONE; endfor;
-    park_or_respond(b, x, r.wf, false, false, wt);
+    park_or_respond(b, x, r.wf, false, false, wt, false, h);
   endif;
 end;
 
@@ -651,7 +707,7 @@ begin
       wt[y] := wait_max(wt[y], evict_wait[b][y]);
     endif;
   endfor;
-  park_or_respond(b, x, r.wf, true, false, wt);
+  park_or_respond(b, x, r.wf, true, false, wt, false, 0);
 end;
 
 procedure bank_done(b : bank_t; y : cu_t);
@@ -714,12 +770,15 @@ end;
 ---------------------------------------------------------------------------
 -- start
 
+ruleset sc : 1..NUM_SCENARIOS do
 startstate "reset"
 begin
+  scenario := (SCENARIO = 0 ? sc : SCENARIO);
   for c : cu_t do
     for w : wf_t do
       undefine thread[c][w];
       thread[c][w].pc := 0;
+      thread[c][w].instr := program(c, w, 0);
       if op_at(c, w, 0) = OP_END then
         thread[c][w].state := TH_DONE;
       else
@@ -784,6 +843,7 @@ begin
     for s : cu_t do sync_hb[w][s] := 0; endfor;
   endfor;
 end;
+endruleset;
 
 ---------------------------------------------------------------------------
 -- wavefronts
@@ -1192,6 +1252,9 @@ ruleset b : bank_t; p : promo_t do
       s.inval := promo[b][p].inval;
     endif;
     s.wf := promo[b][p].wf;
+    if !isundefined(promo[b][p].seen_half) then
+      det[b].seen[promo[b][p].seen_half][promo[b][p].cu] := true;
+    endif;
     push_rsp(b, promo[b][p].cu, s);
     undefine promo[b][p];
     promo[b][p].valid := false;
