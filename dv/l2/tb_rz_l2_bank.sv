@@ -172,6 +172,7 @@ module tb_rz_l2_bank;
   } expect_t;
 
   expect_t expected[int unsigned];
+  data_t seen_data[int unsigned];
   int unsigned outstanding_ids[NumCu];
   longint unsigned last_rsp_latency = 0;
   longint unsigned max_hit_latency = 0;
@@ -360,7 +361,7 @@ module tb_rz_l2_bank;
             else value[base*8+:32] = result[31:0];
             gold[line] = value;
           end
-          exp.data = (flit.amo == RZ_AMO_STORE) ? '0 : data_t'(old);
+          exp.data = data_t'(old);
         end
       end
       RZ_XREQ_FENCE: exp.kind = RZ_XRSP_FENCE;
@@ -386,6 +387,7 @@ module tb_rz_l2_bank;
     end
     exp = expected[key];
     expected.delete(key);
+    seen_data[key]   = xrsp.data;
     last_rsp_latency = cycle - exp.accept_cycle + 1;
     if (xrsp.kind != exp.kind) begin
       fail($sformatf("cu %0d id %0d kind %0d, expected %0d", xrsp_cu, xrsp.id, xrsp.kind, exp.kind
@@ -729,7 +731,7 @@ module tb_rz_l2_bank;
     int unsigned reads_before;
     longint unsigned latency;
     line = make_line(77, 5);
-    atomic(0, line, 8, RZ_AMO_STORE, 1'b0, 64'h1, 64'h0, RZ_ORD_RELEASE);
+    write(0, line, 64'h0000_0000_0000_0f00, random_data());
     run_until_idle("dr14 store");
     reads_before = mem_reads;
     atomic(1, line, 8, RZ_AMO_LOAD, 1'b0, 64'h0, 64'h0, RZ_ORD_ACQUIRE);
@@ -744,6 +746,78 @@ module tb_rz_l2_bank;
     run_until_idle("dr14 miss");
     if (mem_reads == reads_before) fail("word access on clean bytes did not fetch");
     read_back("dr14");
+  endtask
+
+  // Atomic store returns the old word, and fetches like any other atomic
+  function automatic int unsigned last_key(int unsigned cu);
+    return {CuIdW'(cu), TxnIdW'(next_id[cu] - 1)};
+  endfunction
+
+  task automatic expect_old(int unsigned key, logic [63:0] value, string what);
+    if (!seen_data.exists(key)) fail({what, ": no response"});
+    else if (seen_data[key] != data_t'(value)) begin
+      fail($sformatf("%s: old value %h, expected %h", what, seen_data[key][63:0], value));
+    end
+  endtask
+
+  task automatic test_amo_store();
+    line_t line;
+    data_t value;
+    data_t init;
+    int unsigned reads_before;
+    int unsigned key;
+
+    // Miss: fetched, old value from memory
+    line = make_line(610, 12);
+    init = init_line(line);
+    reads_before = mem_reads;
+    atomic(0, line, 16, RZ_AMO_STORE, 1'b1, 64'h0123_4567_89ab_cdef);
+    key = last_key(0);
+    run_until_idle("amo_store miss");
+    expect_old(key, init[16*8+:64], "store on a miss");
+    if (mem_reads == reads_before) fail("atomic store on a miss did not fetch");
+
+    // Hit on a full line, 8 and 4 bytes
+    atomic(1, line, 16, RZ_AMO_STORE, 1'b1, 64'hfeed_0000_0000_0001);
+    key = last_key(1);
+    run_until_idle("amo_store hit");
+    expect_old(key, 64'h0123_4567_89ab_cdef, "store on a hit");
+    atomic(2, line, 20, RZ_AMO_STORE, 1'b0, 64'hffff_ffff_5555_aaaa);
+    key = last_key(2);
+    run_until_idle("amo_store hit 4");
+    expect_old(key, 64'h0000_0000_feed_0000, "4-byte store on a hit");
+
+    // Partial line whose word is dirty: hit, old value is the written one
+    line = make_line(611, 13);
+    value = '0;
+    value[63:0] = 64'h1122_3344_5566_7788;
+    reads_before = mem_reads;
+    write(3, line, 64'h0000_0000_0000_00ff, value);
+    atomic(4, line, 0, RZ_AMO_STORE, 1'b1, 64'h9);
+    key = last_key(4);
+    run_until_idle("amo_store partial dirty");
+    expect_old(key, 64'h1122_3344_5566_7788, "store on dirty bytes of a partial line");
+    if (mem_reads != reads_before) fail("atomic store on dirty bytes went to memory");
+
+    // Partial line whose word is not dirty: fetched, dirty bytes kept
+    init = init_line(line);
+    atomic(5, line, 8, RZ_AMO_STORE, 1'b1, 64'h7);
+    key = last_key(5);
+    run_until_idle("amo_store partial clean");
+    expect_old(key, init[8*8+:64], "store on clean bytes of a partial line");
+    if (mem_reads == reads_before) fail("atomic store on clean bytes did not fetch");
+    atomic(6, line, 0, RZ_AMO_LOAD, 1'b1, 64'h0);
+    key = last_key(6);
+    run_until_idle("amo_store partial check");
+    expect_old(key, 64'h9, "dirty word after the fetch");
+
+    // Back-to-back stores from many CUs, each sees the one before it
+    line = make_line(612, 14);
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      atomic(cu, line, 24, RZ_AMO_STORE, 1'b1, 64'(cu + 100));
+    end
+    run_until_idle("amo_store stream");
+    read_back("amo_store");
   endtask
 
   // Read error with writes queued behind the miss
@@ -813,10 +887,14 @@ module tb_rz_l2_bank;
     read_back("mshr_full");
   endtask
 
-  // Streams of atomics to one word, the rate is reported
+  // Streams of atomics and writes to one line. Once the stream flows the bank
+  // takes one per cycle, so 256 accesses finish within the pipeline depth.
+  localparam int unsigned StreamSlack = 16;
+
   task automatic test_atomic_rate();
     line_t line;
     longint unsigned start;
+    longint unsigned took;
     int unsigned first;
     line = make_line(300, 7);
     atomic(0, line, 0, RZ_AMO_STORE, 1'b1, 64'h0);
@@ -829,11 +907,28 @@ module tb_rz_l2_bank;
       end
     end
     run_until_idle("atomic stream");
-    $display("INFO atomic_rate: %0d atomics to one word in %0d cycles", commits - first,
-             cycle - start);
+    took = cycle - start;
+    $display("INFO atomic_rate: %0d atomics to one word in %0d cycles", commits - first, took);
+    if (took > 256 + StreamSlack) fail($sformatf("atomic stream took %0d cycles", took));
     atomic(0, line, 0, RZ_AMO_LOAD, 1'b1, 64'h0);
     run_until_idle("atomic check");
     if (gold_get(line) [63:0] != 64'd256) fail("atomic stream lost an update");
+
+    // Partial writes and atomics to one line, interleaved
+    first = commits;
+    start = cycle;
+    for (int unsigned n = 0; n < 16; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        if (cu % 2 == 0)
+          write(cu, line, LineBytes'(64'hff) << (8 * (1 + (n + cu) % 7)), random_data());
+        else atomic(cu, line, 8 * (1 + (n + cu) % 7), RZ_AMO_XCHG, 1'b1, {$urandom, $urandom});
+      end
+    end
+    run_until_idle("write and atomic stream");
+    took = cycle - start;
+    $display("INFO atomic_rate: %0d writes and atomics to one line in %0d cycles", commits - first,
+             took);
+    if (took > 256 + StreamSlack) fail($sformatf("write and atomic stream took %0d cycles", took));
     read_back("atomic_rate");
   endtask
 
@@ -952,6 +1047,7 @@ module tb_rz_l2_bank;
       "smoke": test_smoke();
       "dr3": test_dr3();
       "dr14": test_dr14();
+      "amo_store": test_amo_store();
       "dr15": test_dr15();
       "dr10": test_dr10();
       "mshr_full": test_mshr_full();

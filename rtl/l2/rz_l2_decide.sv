@@ -78,12 +78,13 @@ module rz_l2_decide
   logic                 d_read;
   logic                 d_write;
   logic                 d_atomic;
-  logic                 d_amo_store;
   logic                 d_amo_load;
-  logic                 d_line_writer;
-  logic                 d_word_access;
   logic [   L2Ways-1:0] way_match;
+  logic [   L2Ways-1:0] way_full;
+  logic [   L2Ways-1:0] way_word_dirty;
   logic                 hit_any;
+  logic                 hit_full;
+  logic                 hit_word_dirty;
   logic [   L2WayW-1:0] hit_way;
   logic [   L2WayW-1:0] plru_victim;
   logic [  L2PlruW-1:0] unused_plru_next;
@@ -100,22 +101,25 @@ module rz_l2_decide
   assign d_read = (req_i.kind == RZ_XREQ_READ);
   assign d_write = (req_i.kind == RZ_XREQ_WRITE);
   assign d_atomic = (req_i.kind == RZ_XREQ_ATOMIC);
-  assign d_amo_store = d_atomic && (req_i.amo == RZ_AMO_STORE);
   assign d_amo_load = d_atomic && (req_i.amo == RZ_AMO_LOAD);
-  assign d_line_writer = d_write || d_amo_store;
-  assign d_word_access = d_atomic && !d_amo_store;
   assign d_write_mask = d_write ? req_i.mask : d_word_mask;
 
-  // Tag compare
+  // Tag compare. Fullness and word bytes are checked on every way next to
+  // the compare and picked by the one-hot match, which keeps the hit way
+  // encoder off the hit decision.
   always_comb begin
     hit_way = '0;
     for (int unsigned w = 0; w < L2Ways; w++) begin
       way_match[w] = (lines_i[w].state != L2_INVALID) && (tag_row_i[w] == d_tag);
+      way_full[w] = l2_state_full(lines_i[w].state);
+      way_word_dirty[w] = ((dirty_row_i[w] & d_word_mask) == d_word_mask);
       if (way_match[w]) hit_way = L2WayW'(w);
     end
   end
 
   assign hit_any = (way_match != '0);
+  assign hit_full = ((way_match & way_full) != '0);
+  assign hit_word_dirty = ((way_match & way_word_dirty) != '0);
 
   // Victim: an invalid way, else PLRU, else any way without an MSHR
   rz_plru_tree #(
@@ -176,11 +180,9 @@ module rz_l2_decide
   logic                      dec_replay_done;
   logic      [LineBytes-1:0] base_mask;
   l2_state_e                 way_state;
-  logic                      word_dirty;
 
-  assign way_state  = lines_i[dec_way].state;
-  assign base_mask  = l2_state_dirty(way_state) ? dirty_row_i[dec_way] : '0;
-  assign word_dirty = ((dirty_row_i[hit_way] & d_word_mask) == d_word_mask);
+  assign way_state = lines_i[dec_way].state;
+  assign base_mask = l2_state_dirty(way_state) ? dirty_row_i[dec_way] : '0;
 
   always_comb begin
     dec_retry       = 1'b0;
@@ -254,10 +256,8 @@ module rz_l2_decide
           dec_commit = 1'b1;
           if (d_write) dec_rsp = L2_RSP_WRITE_ACK;
         end
-      end else if (hit_any && (l2_state_full(
-              lines_i[hit_way].state
-          ) || d_line_writer || (d_word_access && word_dirty))) begin
-        // Hit
+      end else if (hit_full || (hit_any && (d_write || (d_atomic && hit_word_dirty)))) begin
+        // Hit; an atomic on a partial line needs its own word's bytes
         dec_commit = 1'b1;
         dec_touch = 1'b1;
         dec_data_read = 1'b1;
@@ -297,7 +297,8 @@ module rz_l2_decide
         dec_way = victim_way;
         if (!open_found || (victim_dirty && !wb_room_i)) begin
           dec_retry = 1'b1;
-        end else if (d_line_writer) begin
+        end else if (d_write) begin
+          // Write-allocate without fetch, the line becomes partial
           dec_commit = 1'b1;
           dec_touch = 1'b1;
           dec_state_write = 1'b1;
@@ -306,13 +307,8 @@ module rz_l2_decide
           dec_data_read = 1'b1;
           dec_evict = victim_dirty;
           dec_writes_line = 1'b1;
-          if (d_write) begin
-            dec_op  = L2_OP_MERGE;
-            dec_rsp = L2_RSP_WRITE_ACK;
-          end else begin
-            dec_op = L2_OP_ATOMIC;
-            dec_rsp_atomic = 1'b1;
-          end
+          dec_op = L2_OP_MERGE;
+          dec_rsp = L2_RSP_WRITE_ACK;
         end else if (!alloc_ok_i) begin
           dec_retry  = 1'b1;
           dec_refuse = 1'b1;

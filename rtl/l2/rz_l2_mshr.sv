@@ -29,6 +29,11 @@ module rz_l2_mshr
     output logic               alloc_ok_o,
     output logic [MshrIdW-1:0] alloc_index_o,
 
+    // Target write, D stage. It depends only on registered state, so the
+    // RAM write starts before the hit decision is known.
+    input logic target_valid_i,
+    input logic target_join_i,
+
     // Commands, D stage
     input  logic                    alloc_i,
     input  logic    [LineAddrW-1:0] alloc_line_i,
@@ -212,14 +217,20 @@ module rz_l2_mshr
       .count_o     (unused_ready_count)
   );
 
-  // Target RAM
+  // Target RAM. A request that may allocate writes slot 0 of the free entry
+  // it would get, and a request with a CAM hit writes the next slot of that
+  // entry. Both slots are unused until the command below claims them, so a
+  // write that is not followed by alloc_i or join_i changes nothing.
   logic                      target_write;
+  logic                      target_room;
   logic    [TargetAddrW-1:0] target_waddr;
   l2_req_t                   target_rdata;
 
-  assign target_write = alloc_i || join_i;
-  assign target_waddr = alloc_i ? {alloc_index_o, L2SlotW'(0)} :
-      {join_index_i, count_q[join_index_i][L2SlotW-1:0]};
+  assign target_room = target_join_i ?
+      (!err_q[join_index_i] && (32'(count_q[join_index_i]) < L2Targets)) : (free_count_q != '0);
+  assign target_write = target_valid_i && target_room;
+  assign target_waddr = target_join_i ? {join_index_i, count_q[join_index_i][L2SlotW-1:0]} :
+      {alloc_index_o, L2SlotW'(0)};
 
   rz_ram_1r1w #(
       .Depth(NumMshr * L2Targets),
@@ -342,6 +353,11 @@ module rz_l2_mshr
   join_valid_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       join_i |-> valid_q[join_index_i] && (32'(count_q[join_index_i]) < L2Targets));
+  alloc_target_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i |-> target_write && !target_join_i);
+  join_target_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) join_i |-> target_write && target_join_i);
   one_command_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {alloc_i, join_i, replay_done_i, fill_i}

@@ -32,11 +32,12 @@ module rz_l2_tags
     output logic [L2Ways-1:0][LineBytes-1:0] late_dirty_row_o,
 
     // Line state, D stage
-    input logic                  update_valid_i,
-    input logic                  update_touch_i,
-    input logic     [L2SetW-1:0] update_set_i,
-    input logic     [L2WayW-1:0] update_way_i,
-    input l2_line_t              update_line_i
+    input  logic                   update_valid_i,
+    input  logic                   update_touch_i,
+    input  logic     [ L2SetW-1:0] update_set_i,
+    input  logic     [ L2WayW-1:0] update_way_i,
+    input  l2_line_t               update_line_i,
+    output logic     [L2PlruW-1:0] update_plru_o
 );
 
   localparam int unsigned TagRowW = L2Ways * TagBits;
@@ -143,6 +144,7 @@ module rz_l2_tags
     end
   end
 
+  assign update_plru_o  = plru_next;
   assign lookup_lines_o = lines_q[lookup_set_i];
   assign lookup_plru_o  = plru_q[lookup_set_i];
 

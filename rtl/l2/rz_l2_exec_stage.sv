@@ -1,0 +1,231 @@
+// Back end of the L2 bank pipeline: M-stage responses, the A stage with the
+// atomic unit and write merge, and the W stage that hands merged lines to the
+// retire buffer. The line read for an M-stage access is replaced by a newer
+// copy of the same way still in A or W, so same-line writes and atomics can
+// follow each other every cycle.
+module rz_l2_exec_stage
+  import rz_pkg::*;
+  import rz_l2_pkg::*;
+#(
+    parameter int unsigned BankIndex = 0,
+    parameter type xrsp_t = rz_xrsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // M stage
+    input logic                                   m_valid_i,
+    input l2_req_t                                m_req_i,
+    input logic    [   L2SetW-1:0]                m_set_i,
+    input logic    [   L2WayW-1:0]                m_way_i,
+    input l2_rsp_e                                m_rsp_i,
+    input logic                                   m_rsp_atomic_i,
+    input l2_op_e                                 m_op_i,
+    input logic                                   m_writes_line_i,
+    input logic                                   m_evict_i,
+    input logic                                   m_evict_late_i,
+    input logic    [LineBytes-1:0]                m_evict_mask_i,
+    input logic    [LineAddrW-1:0]                m_evict_line_i,
+    input logic    [    LineW-1:0]                read_line_i,
+    input logic    [   L2Ways-1:0][LineBytes-1:0] late_dirty_row_i,
+
+    // Responses, the M stage's and the older A stage's
+    output logic              m_rsp_valid_o,
+    output xrsp_t             m_rsp_o,
+    output logic              a_rsp_valid_o,
+    output logic  [CuIdW-1:0] a_rsp_cu_o,
+    output xrsp_t             a_rsp_o,
+    output logic              a_writer_o,
+
+    // Write-back of a victim
+    output logic                 wb_push_o,
+    output logic [LineAddrW-1:0] wb_line_o,
+    output logic [    LineW-1:0] wb_data_o,
+    output logic [LineBytes-1:0] wb_strb_o,
+
+    // W stage
+    output logic              w_valid_o,
+    output logic [L2SetW-1:0] w_set_o,
+    output logic [L2WayW-1:0] w_way_o,
+    output logic [ LineW-1:0] w_line_o
+);
+
+  function automatic logic order_acquire(rz_order_e order);
+    return (order == RZ_ORD_ACQUIRE) || (order == RZ_ORD_ACQ_REL);
+  endfunction
+
+  // A and W stage registers
+  logic                    a_valid_q;
+  l2_req_t                 a_req_q;
+  logic    [    LineW-1:0] a_line_q;
+  logic    [   L2SetW-1:0] a_set_q;
+  logic    [   L2WayW-1:0] a_way_q;
+  l2_op_e                  a_op_q;
+  logic                    a_rsp_atomic_q;
+  logic                    a_writes_line_q;
+  logic                    a_evict_q;
+  logic                    a_evict_late_q;
+  logic    [LineBytes-1:0] a_evict_mask_q;
+  logic    [LineAddrW-1:0] a_evict_line_q;
+
+  logic                    w_valid_q;
+  logic    [   L2SetW-1:0] w_set_q;
+  logic    [   L2WayW-1:0] w_way_q;
+  logic    [    LineW-1:0] w_line_q;
+
+  logic    [    LineW-1:0] new_line;
+
+  // Newest copy of the M-stage way
+  logic                    a_forward;
+  logic                    w_forward;
+  logic    [    LineW-1:0] stored_line;
+  logic    [    LineW-1:0] m_line;
+
+  assign a_forward = a_valid_q && a_writes_line_q && (a_set_q == m_set_i) && (a_way_q == m_way_i);
+  assign w_forward = w_valid_q && (w_set_q == m_set_i) && (w_way_q == m_way_i);
+  assign stored_line = w_forward ? w_line_q : read_line_i;
+  assign m_line = a_forward ? new_line : stored_line;
+
+  // Responses made in M
+  always_comb begin
+    m_rsp_o       = '0;
+    m_rsp_o.bank  = BankIdW'(BankIndex);
+    m_rsp_o.id    = m_req_i.id;
+    m_rsp_o.inval = 1'b0;
+    unique case (m_rsp_i)
+      L2_RSP_READ: begin
+        m_rsp_o.kind = RZ_XRSP_READ;
+        m_rsp_o.data = stored_line;
+      end
+      L2_RSP_READ_ERR: begin
+        m_rsp_o.kind = RZ_XRSP_READ;
+        m_rsp_o.err  = 1'b1;
+      end
+      L2_RSP_WRITE_ACK: m_rsp_o.kind = RZ_XRSP_WRITE_ACK;
+      L2_RSP_FENCE: m_rsp_o.kind = RZ_XRSP_FENCE;
+      L2_RSP_ATOMIC_ERR: begin
+        m_rsp_o.kind  = RZ_XRSP_ATOMIC;
+        m_rsp_o.err   = 1'b1;
+        m_rsp_o.inval = order_acquire(m_req_i.order);
+      end
+      default: m_rsp_o.kind = RZ_XRSP_READ;
+    endcase
+  end
+
+  assign m_rsp_valid_o = m_valid_i && (m_rsp_i != L2_RSP_NONE);
+
+  // A stage register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q       <= 1'b0;
+      a_set_q         <= '0;
+      a_way_q         <= '0;
+      a_op_q          <= L2_OP_NONE;
+      a_rsp_atomic_q  <= 1'b0;
+      a_writes_line_q <= 1'b0;
+      a_evict_q       <= 1'b0;
+      a_evict_late_q  <= 1'b0;
+    end else begin
+      a_valid_q       <= m_valid_i && ((m_op_i != L2_OP_NONE) || m_evict_i);
+      a_set_q         <= m_set_i;
+      a_way_q         <= m_way_i;
+      a_op_q          <= m_op_i;
+      a_rsp_atomic_q  <= m_rsp_atomic_i;
+      a_writes_line_q <= m_writes_line_i;
+      a_evict_q       <= m_evict_i;
+      a_evict_late_q  <= m_evict_late_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_valid_i) begin
+      a_req_q        <= m_req_i;
+      a_line_q       <= m_line;
+      a_evict_mask_q <= m_evict_mask_i;
+      a_evict_line_q <= m_evict_line_i;
+    end
+  end
+
+  // Atomic unit and write merge
+  logic [LineW-1:0] atomic_line;
+  logic [WordW-1:0] atomic_old;
+  logic [LineW-1:0] merged_line;
+
+  rz_l2_atomic u_atomic (
+      .amo_i    (a_req_q.amo),
+      .size64_i (a_req_q.size64),
+      .offset_i (a_req_q.addr[OffsetW-1:0]),
+      .operand_i(a_req_q.data[WordW-1:0]),
+      .compare_i(a_req_q.data[2*WordW-1:WordW]),
+      .line_i   (a_line_q),
+      .line_o   (atomic_line),
+      .old_o    (atomic_old)
+  );
+
+  always_comb begin
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      merged_line[b*8+:8] = a_req_q.mask[b] ? a_req_q.data[b*8+:8] : a_line_q[b*8+:8];
+    end
+  end
+
+  assign new_line = (a_op_q == L2_OP_ATOMIC) ? atomic_line : merged_line;
+
+  // Atomic responses, every opcode returns the old word
+  always_comb begin
+    a_rsp_o                 = '0;
+    a_rsp_o.kind            = RZ_XRSP_ATOMIC;
+    a_rsp_o.bank            = BankIdW'(BankIndex);
+    a_rsp_o.id              = a_req_q.id;
+    a_rsp_o.inval           = order_acquire(a_req_q.order);
+    a_rsp_o.data[WordW-1:0] = atomic_old;
+  end
+
+  assign a_rsp_valid_o = a_valid_q && a_rsp_atomic_q;
+  assign a_rsp_cu_o = a_req_q.cu;
+  assign a_writer_o = a_valid_q && a_writes_line_q;
+
+  // Victim write-back
+  assign wb_push_o = a_valid_q && a_evict_q;
+  assign wb_line_o = a_evict_line_q;
+  assign wb_data_o = a_line_q;
+  assign wb_strb_o = a_evict_late_q ? late_dirty_row_i[a_way_q] : a_evict_mask_q;
+
+  // W stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_set_q   <= '0;
+      w_way_q   <= '0;
+    end else begin
+      w_valid_q <= a_valid_q && a_writes_line_q;
+      w_set_q   <= a_set_q;
+      w_way_q   <= a_way_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_valid_q) w_line_q <= new_line;
+  end
+
+  assign w_valid_o = w_valid_q;
+  assign w_set_o   = w_set_q;
+  assign w_way_o   = w_way_q;
+  assign w_line_o  = w_line_q;
+
+  logic unused_req;
+  assign unused_req = ^{a_req_q.kind, a_req_q.lane};
+
+`ifndef SYNTHESIS
+  // The tag stage keeps reads one cycle behind a same-set writer
+  read_not_from_atomic_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_valid_i && (m_rsp_i == L2_RSP_READ) |-> !a_forward);
+  writer_has_op_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_writes_line_q |-> a_op_q != L2_OP_NONE);
+  one_response_kind_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_valid_i && m_rsp_atomic_i |-> m_rsp_i == L2_RSP_NONE);
+`endif
+
+endmodule

@@ -1,0 +1,428 @@
+// Tag stage of the L2 bank and the D-stage register it loads. It picks a
+// fill beat, then an MSHR replay, then the offered crossbar flit, decodes the
+// access and decides whether it reads the tag and dirty rows, takes them from
+// the access ahead of it, waits, or goes on marked for retry. Line state, PLRU
+// and the MSHR match are copied into D with the D-stage access's own update
+// applied, so they are current when the next access is decided.
+module rz_l2_tag_stage
+  import rz_pkg::*;
+  import rz_l2_pkg::*;
+#(
+    parameter int unsigned NumCu = 16,
+    parameter int unsigned BankBits = 3,
+    parameter int unsigned RspDepth = 8,
+    parameter int unsigned RspCuLimit = 4,
+    parameter int unsigned RetireDepth = 8,
+    parameter type xreq_t = rz_xreq_t,
+    parameter type mem_fill_t = rz_mem_fill_t,
+    localparam int unsigned RspCountW = $clog2(RspDepth + 1),
+    localparam int unsigned RetireCountW = $clog2(RetireDepth + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // Request network
+    input  logic     xreq_valid_i,
+    output logic     xreq_ready_o,
+    input  xreq_t    xreq_i,
+    input  rz_lane_e xreq_lane_i,
+    output logic     accept_o,
+
+    // MSHR replays
+    input  logic                  replay_valid_i,
+    input  l2_req_t               replay_target_i,
+    input  logic    [MshrIdW-1:0] replay_index_i,
+    input  logic    [L2SlotW-1:0] replay_slot_i,
+    input  logic    [ L2WayW-1:0] replay_way_i,
+    input  logic                  replay_err_i,
+    output logic                  replay_ready_o,
+
+    // Fill beats
+    input  logic                    fill_valid_i,
+    input  mem_fill_t               fill_i,
+    output logic      [MshrIdW-1:0] fill_mshr_o,
+    input  logic      [ L2SetW-1:0] fill_set_i,
+    input  logic      [ L2WayW-1:0] fill_way_i,
+
+    // Lookups, and what the D-stage access changes this cycle
+    input l2_line_t [ L2Ways-1:0] lookup_lines_i,
+    input logic     [L2PlruW-1:0] lookup_plru_i,
+    input logic                   cam_hit_i,
+    input logic     [MshrIdW-1:0] cam_index_i,
+    input logic                   update_valid_i,
+    input logic     [ L2WayW-1:0] update_way_i,
+    input l2_line_t               update_line_i,
+    input logic                   update_touch_i,
+    input logic     [L2PlruW-1:0] update_plru_i,
+    input logic                   alloc_i,
+    input logic     [MshrIdW-1:0] alloc_index_i,
+    input logic                   replay_free_i,
+
+    // Accesses further down the pipeline
+    input logic                    m_valid_i,
+    input logic [      L2SubW-1:0] m_sub_i,
+    input logic                    m_tag_write_i,
+    input logic                    m_dirty_access_i,
+    input logic                    m_writer_i,
+    input logic                    m_rsp_i,
+    input logic [       CuIdW-1:0] m_cu_i,
+    input logic                    a_rsp_i,
+    input logic [       CuIdW-1:0] a_cu_i,
+    input logic                    a_writer_i,
+    input logic                    w_valid_i,
+    input logic [   RspCountW-1:0] rsp_count_i,
+    input logic [   RspCountW-1:0] rsp_cu_count_i  [NumCu],
+    input logic [RetireCountW-1:0] retire_count_i,
+
+    // Lookups in T
+    output logic [LineAddrW-1:0] t_line_o,
+    output logic [   L2SetW-1:0] t_set_o,
+    output logic                 lookup_tags_o,
+    output logic                 lookup_dirty_o,
+
+    // D stage register
+    output logic                   d_valid_o,
+    output l2_src_e                d_src_o,
+    output logic                   d_retry_o,
+    output l2_req_t                d_req_o,
+    output logic     [ L2SetW-1:0] d_set_o,
+    output logic                   d_uses_set_o,
+    output logic                   d_legal_o,
+    output logic                   d_tags_valid_o,
+    output logic                   d_dirty_valid_o,
+    output logic                   d_tags_bypass_o,
+    output logic                   d_dirty_bypass_o,
+    output logic                   d_cam_hit_o,
+    output logic     [MshrIdW-1:0] d_cam_index_o,
+    output l2_line_t [ L2Ways-1:0] d_lines_o,
+    output logic     [L2PlruW-1:0] d_plru_o,
+    output logic     [MshrIdW-1:0] d_mshr_o,
+    output logic     [L2SlotW-1:0] d_slot_o,
+    output logic     [ L2WayW-1:0] d_way_o,
+    output logic                   d_err_o,
+    output logic                   d_fill_last_o,
+    output logic                   d_fill_err_o,
+    output logic     [  BeatW-1:0] d_fill_data_o
+);
+
+  localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
+
+  // Fill beats are registered once and then take the D slot.
+  logic               fill_valid_q;
+  logic [MshrIdW-1:0] fill_mshr_q;
+  logic               fill_last_q;
+  logic               fill_err_q;
+  logic [  BeatW-1:0] fill_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+      fill_mshr_q  <= '0;
+      fill_last_q  <= 1'b0;
+      fill_err_q   <= 1'b0;
+    end else begin
+      fill_valid_q <= enable_i && fill_valid_i;
+      fill_mshr_q  <= fill_i.mshr;
+      fill_last_q  <= fill_i.last;
+      fill_err_q   <= fill_i.err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_data_q <= fill_i.data;
+  end
+  assign fill_mshr_o = fill_mshr_q;
+
+  // D stage register, declared ahead of the hazard logic that reads it
+  logic                   d_valid_q;
+  l2_src_e                d_src_q;
+  logic                   d_retry_q;
+  l2_req_t                d_req_q;
+  logic     [ L2SetW-1:0] d_set_q;
+  logic                   d_uses_set_q;
+  logic                   d_writer_q;
+  logic                   d_may_rsp_q;
+  logic                   d_tags_valid_q;
+  logic                   d_dirty_valid_q;
+  logic                   d_tags_bypass_q;
+  logic                   d_dirty_bypass_q;
+  logic                   d_legal_q;
+  logic                   d_cam_hit_q;
+  logic     [MshrIdW-1:0] d_cam_index_q;
+  l2_line_t [ L2Ways-1:0] d_lines_q;
+  logic     [L2PlruW-1:0] d_plru_q;
+  logic     [MshrIdW-1:0] d_mshr_q;
+  logic     [L2SlotW-1:0] d_slot_q;
+  logic     [ L2WayW-1:0] d_way_q;
+  logic                   d_err_q;
+  logic                   d_fill_last_q;
+  logic                   d_fill_err_q;
+  logic     [  BeatW-1:0] d_fill_data_q;
+
+  // Tag stage register
+  logic                   t_valid_q;
+  l2_src_e                t_src_q;
+  l2_req_t                t_req_q;
+  logic     [MshrIdW-1:0] t_mshr_q;
+  logic     [L2SlotW-1:0] t_slot_q;
+  logic     [ L2WayW-1:0] t_way_q;
+  logic                   t_err_q;
+  logic                   t_advance;
+  logic                   t_free_next;
+  l2_req_t                xreq_req;
+
+  logic                   unused_xreq;
+  assign unused_xreq = ^{xreq_i.scope, xreq_i.drain};
+
+  always_comb begin
+    xreq_req.kind   = xreq_i.kind;
+    xreq_req.cu     = xreq_i.cu;
+    xreq_req.lane   = xreq_lane_i;
+    xreq_req.id     = xreq_i.id;
+    xreq_req.addr   = xreq_i.addr;
+    xreq_req.mask   = xreq_i.mask;
+    xreq_req.data   = xreq_i.data;
+    xreq_req.amo    = xreq_i.amo;
+    xreq_req.size64 = xreq_i.size64;
+    xreq_req.order  = xreq_i.order;
+  end
+
+  assign t_free_next = !t_valid_q || t_advance;
+  assign replay_ready_o = t_free_next;
+  assign xreq_ready_o = enable_i && t_free_next && !replay_valid_i;
+  assign accept_o = xreq_valid_i && xreq_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_valid_q <= 1'b0;
+      t_src_q   <= L2_SRC_XREQ;
+      t_mshr_q  <= '0;
+      t_slot_q  <= '0;
+      t_way_q   <= '0;
+      t_err_q   <= 1'b0;
+    end else if (t_free_next) begin
+      t_valid_q <= replay_valid_i || accept_o;
+      t_src_q   <= replay_valid_i ? L2_SRC_REPLAY : L2_SRC_XREQ;
+      t_mshr_q  <= replay_index_i;
+      t_slot_q  <= replay_slot_i;
+      t_way_q   <= replay_way_i;
+      t_err_q   <= replay_err_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t_free_next) t_req_q <= replay_valid_i ? replay_target_i : xreq_req;
+  end
+
+  // Decode
+  logic [LineAddrW-1:0] t_line;
+  logic [   L2SetW-1:0] t_set;
+  logic                 t_legal;
+  logic                 t_read;
+  logic                 t_uses_set;
+  logic                 t_needs_dirty;
+  logic                 t_writer;
+  logic                 t_may_rsp;
+  logic [      CuW-1:0] t_cu;
+
+  assign t_line = t_req_q.addr[AddrW-1:OffsetW];
+  assign t_set = t_line[BankBits+:L2SetW];
+  assign t_cu = t_req_q.cu[CuW-1:0];
+  assign t_legal = l2_amo_legal(t_req_q.amo, t_req_q.size64, t_req_q.addr[2:0]);
+  assign t_read = (t_req_q.kind == RZ_XREQ_READ);
+  assign t_uses_set = t_read || (t_req_q.kind == RZ_XREQ_WRITE) ||
+      ((t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal);
+  assign t_needs_dirty = (t_req_q.kind == RZ_XREQ_WRITE) ||
+      ((t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal);
+  assign t_writer = (t_req_q.kind == RZ_XREQ_WRITE) ||
+      ((t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal && (t_req_q.amo != RZ_AMO_LOAD));
+  assign t_may_rsp = (t_req_q.kind != RZ_XREQ_DRAIN_DONE);
+
+  // Response queue occupancy
+  logic [RspCountW-1:0] rsp_inflight;
+  logic [RspCountW-1:0] rsp_cu_inflight;
+  logic                 pool_short;
+  logic                 cu_short;
+
+  always_comb begin
+    rsp_inflight = RspCountW'(d_valid_q && d_may_rsp_q) + RspCountW'(m_rsp_i) + RspCountW'(a_rsp_i);
+    rsp_cu_inflight = RspCountW'(d_valid_q && d_may_rsp_q && (d_req_q.cu == t_req_q.cu)) +
+        RspCountW'(m_rsp_i && (m_cu_i == t_req_q.cu)) + RspCountW'(a_rsp_i && (a_cu_i == t_req_q.cu));
+  end
+
+  assign pool_short = t_may_rsp && ((32'(rsp_count_i) + 32'(rsp_inflight)) >= RspDepth);
+  assign cu_short = t_may_rsp && ((32'(rsp_cu_count_i[t_cu]) + 32'(rsp_cu_inflight)) >= RspCuLimit);
+
+  // Row source
+  logic tags_bypass;
+  logic dirty_bypass;
+
+  // The access in D moves to M next cycle with the rows it leaves behind, so
+  // a same-set access takes those instead of reading rows that are stale.
+  assign tags_bypass  = d_valid_q && d_tags_valid_q && (d_set_q == t_set);
+  assign dirty_bypass = d_valid_q && d_dirty_valid_q && (d_set_q == t_set);
+
+  // Hazards
+  logic       t_retry;
+  logic       hazard_tag_port;
+  logic       hazard_dirty_port;
+  logic       hazard_read;
+  logic       hazard_retire;
+  logic       t_hold;
+  logic [2:0] writers_inflight;
+
+  assign writers_inflight = 3'(d_valid_q && d_writer_q) + 3'(m_writer_i) + 3'(a_writer_i) +
+      3'(w_valid_i);
+
+  // An M-stage row write or late read holds the row port of its sub-bank.
+  assign hazard_tag_port = t_uses_set && !tags_bypass && m_valid_i && m_tag_write_i &&
+      (m_sub_i == t_set[L2SubW-1:0]);
+  assign hazard_dirty_port = t_needs_dirty && !dirty_bypass && m_valid_i && m_dirty_access_i &&
+      (m_sub_i == t_set[L2SubW-1:0]);
+
+  // A read right behind a same-set writer waits one cycle, so its line is
+  // forwarded from W and never from the atomic unit in the same cycle.
+  assign hazard_read = t_read && d_valid_q && d_writer_q && (d_set_q == t_set);
+  assign hazard_retire = t_writer && ((32'(retire_count_i) + 32'(writers_inflight)) >= RetireDepth);
+
+  assign t_retry = (t_src_q == L2_SRC_XREQ) && (pool_short || cu_short);
+  assign t_hold = fill_valid_q || ((t_src_q == L2_SRC_REPLAY) && (pool_short || cu_short)) ||
+      (!t_retry && (hazard_tag_port || hazard_dirty_port || hazard_read || hazard_retire));
+  assign t_advance = t_valid_q && !t_hold;
+
+  // Line state, PLRU and MSHR match as the D-stage access leaves them. An
+  // MSHR allocated in D this cycle is not in the CAM yet, and one freed by the
+  // last replay is still there.
+  l2_line_t [ L2Ways-1:0] t_lines;
+  logic     [L2PlruW-1:0] t_plru;
+  logic                   cam_alloc_here;
+  logic                   cam_freed;
+
+  always_comb begin
+    t_lines = lookup_lines_i;
+    t_plru  = lookup_plru_i;
+    if (update_valid_i && (d_set_q == t_set)) t_lines[update_way_i] = update_line_i;
+    if (update_touch_i && (d_set_q == t_set)) t_plru = update_plru_i;
+  end
+
+  assign cam_alloc_here = alloc_i && (d_req_q.addr[AddrW-1:OffsetW] == t_line);
+  assign cam_freed = replay_free_i && (d_mshr_q == cam_index_i);
+
+  // D stage register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q        <= 1'b0;
+      d_src_q          <= L2_SRC_XREQ;
+      d_retry_q        <= 1'b0;
+      d_set_q          <= '0;
+      d_uses_set_q     <= 1'b0;
+      d_writer_q       <= 1'b0;
+      d_may_rsp_q      <= 1'b0;
+      d_tags_valid_q   <= 1'b0;
+      d_dirty_valid_q  <= 1'b0;
+      d_tags_bypass_q  <= 1'b0;
+      d_dirty_bypass_q <= 1'b0;
+      d_legal_q        <= 1'b0;
+      d_cam_hit_q      <= 1'b0;
+      d_cam_index_q    <= '0;
+      d_lines_q        <= '0;
+      d_plru_q         <= '0;
+      d_mshr_q         <= '0;
+      d_slot_q         <= '0;
+      d_way_q          <= '0;
+      d_err_q          <= 1'b0;
+      d_fill_last_q    <= 1'b0;
+      d_fill_err_q     <= 1'b0;
+    end else if (fill_valid_q) begin
+      d_valid_q        <= 1'b1;
+      d_src_q          <= L2_SRC_FILL;
+      d_retry_q        <= 1'b0;
+      d_set_q          <= fill_set_i;
+      d_uses_set_q     <= 1'b1;
+      d_writer_q       <= 1'b0;
+      d_may_rsp_q      <= 1'b0;
+      d_tags_valid_q   <= 1'b0;
+      d_dirty_valid_q  <= 1'b0;
+      d_tags_bypass_q  <= 1'b0;
+      d_dirty_bypass_q <= 1'b0;
+      d_mshr_q         <= fill_mshr_q;
+      d_way_q          <= fill_way_i;
+      d_fill_last_q    <= fill_last_q;
+      d_fill_err_q     <= fill_err_q;
+    end else begin
+      d_valid_q        <= t_advance;
+      d_src_q          <= t_src_q;
+      d_retry_q        <= t_retry;
+      d_set_q          <= t_set;
+      d_uses_set_q     <= t_uses_set && !t_retry;
+      d_writer_q       <= t_writer && !t_retry;
+      d_may_rsp_q      <= t_may_rsp && !t_retry;
+      d_tags_valid_q   <= t_uses_set && !t_retry;
+      d_dirty_valid_q  <= t_uses_set && !t_retry && (t_needs_dirty || dirty_bypass);
+      d_tags_bypass_q  <= tags_bypass;
+      d_dirty_bypass_q <= dirty_bypass;
+      d_legal_q        <= t_legal;
+      d_cam_hit_q      <= (t_src_q == L2_SRC_XREQ) && ((cam_hit_i && !cam_freed) || cam_alloc_here);
+      d_cam_index_q    <= cam_alloc_here ? alloc_index_i : cam_index_i;
+      d_lines_q        <= t_lines;
+      d_plru_q         <= t_plru;
+      d_mshr_q         <= t_mshr_q;
+      d_slot_q         <= t_slot_q;
+      d_way_q          <= t_way_q;
+      d_err_q          <= t_err_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_valid_q) d_fill_data_q <= fill_data_q;
+    else if (t_advance) d_req_q <= t_req_q;
+  end
+
+  // Outputs
+  assign t_line_o = t_line;
+  assign t_set_o = t_set;
+  assign lookup_tags_o = t_valid_q && t_uses_set && !t_retry && !tags_bypass && !hazard_tag_port;
+  assign lookup_dirty_o = t_valid_q && t_needs_dirty && !t_retry && !dirty_bypass &&
+      !hazard_dirty_port;
+
+  assign d_valid_o = d_valid_q;
+  assign d_src_o = d_src_q;
+  assign d_retry_o = d_retry_q;
+  assign d_req_o = d_req_q;
+  assign d_set_o = d_set_q;
+  assign d_uses_set_o = d_uses_set_q;
+  assign d_legal_o = d_legal_q;
+  assign d_tags_valid_o = d_tags_valid_q;
+  assign d_dirty_valid_o = d_dirty_valid_q;
+  assign d_tags_bypass_o = d_tags_bypass_q;
+  assign d_dirty_bypass_o = d_dirty_bypass_q;
+  assign d_cam_hit_o = d_cam_hit_q;
+  assign d_cam_index_o = d_cam_index_q;
+  assign d_lines_o = d_lines_q;
+  assign d_plru_o = d_plru_q;
+  assign d_mshr_o = d_mshr_q;
+  assign d_slot_o = d_slot_q;
+  assign d_way_o = d_way_q;
+  assign d_err_o = d_err_q;
+  assign d_fill_last_o = d_fill_last_q;
+  assign d_fill_err_o = d_fill_err_q;
+  assign d_fill_data_o = d_fill_data_q;
+
+`ifndef SYNTHESIS
+  replay_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> !replay_valid_i);
+  replay_never_retries_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t_valid_q && (t_src_q == L2_SRC_REPLAY) |-> !t_retry);
+  advance_has_rows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t_advance && t_uses_set && !t_retry |-> tags_bypass || lookup_tags_o);
+  fill_takes_d_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_q |-> !t_advance);
+  advance_has_dirty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t_advance && t_needs_dirty && !t_retry |-> dirty_bypass || lookup_dirty_o);
+`endif
+
+endmodule
