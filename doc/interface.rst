@@ -286,6 +286,12 @@ atomic is performed at the L2 and answered after its ordering work is done.
      - as wg, and the L1 always invalidates
      - as agent, but the access reads its line from memory, and afterwards
        every bank writes back and invalidates all lines
+   * - relaxed atomic
+     - performed at the L2 with no ordering work
+     - as wg
+     - the L2 writes back any dirty copy of the line, reads the line from
+       memory, performs the access and writes its result through before it
+       answers. No other bank is walked
    * - release fence
      - as agent
      - drain the WCB and wait for the acknowledgments
@@ -296,10 +302,12 @@ atomic is performed at the L2 and answered after its ordering work is done.
      - as wg
      - as agent, plus the all-bank write-back and invalidate
 
-An acq_rel atomic or fence does both halves. A relaxed atomic is performed at
-the L2 with no ordering work, and a relaxed fence is answered with no effect.
-System-scope atomics are atomic at the L2 and not against other masters on
-the AXI side, because AXI4 has no atomic transaction. The L2 is the point of
+An acq_rel atomic or fence does both halves, and a relaxed fence is answered
+with no effect. Every system-scope atomic reads its line from memory and
+writes its result through, so another master polling memory sees a relaxed
+system-scope flag store, and a relaxed system-scope poll sees the other
+master's write. System-scope atomics are atomic at the L2 and not against
+other masters on the AXI side, because AXI4 has no atomic transaction. The L2 is the point of
 coherence for agent scope and memory is the point of coherence for system
 scope.
 
