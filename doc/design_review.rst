@@ -28,7 +28,7 @@ Findings of the first review
      - high
      - A miss entry marked no-install takes no new waiters, so the later load
        allocates its own entry.
-     - ``dr1_inflight_miss`` (top), ``l1_dr1`` (L1 unit)
+     - ``dr1_mp_inflight`` (top), ``dr1`` (L1 unit)
    * - DR2
      - X loads A (miss in flight), stores to A (WCB only), and a third load
        waits on the miss, which installs the old line. The store is lost from
@@ -36,14 +36,14 @@ Findings of the first review
      - high
      - A store or atomic to a line with a fill in flight marks the fill
        no-install.
-     - ``dr2_load_store_load`` (top), ``l1_dr2`` (L1 unit)
+     - ``dr2_load_store_load`` (top), ``dr2`` (L1 unit)
    * - DR3
      - Two partial writes to one line a cycle apart both read the old line,
        so the second puts old bytes back. Likewise an atomic then a write, and
        two write misses that allocate two ways.
      - high
      - Same-line bypass or tag-stage interlock in the bank pipeline.
-     - ``dr3_same_line`` (top), bank unit tests ``l2_dr3_*``
+     - ``dr3_same_line_writes`` (top), ``dr3`` (bank unit)
    * - DR4
      - A wg barrier of release RMWs. The last CU's acquire reads its own RMW,
        whose release sequence holds other CUs' writes, and gets no
@@ -65,33 +65,34 @@ Findings of the first review
        drain-done misses C.
      - high
      - A command that arrives after the snapshot waits for the next drain.
-     - ``l1_dr6_snapshot`` (L1 unit). Top-level test open: needs the detector
+     - ``dr6`` (L1 unit), ``make model`` (message model, scenario 5). Top-level
+       test open: needs the detector
    * - DR7
      - Y stores W=0 into its WCB, a relaxed atomic add to W runs at the L2 on
        the old value, and the WCB line later overwrites the sum.
      - high
      - Every atomic drains its line's WCB entry first on the same lane and
        drops the L1 copy.
-     - ``dr7_store_atomic`` (top), ``l1_dr7`` (L1 unit)
+     - ``dr7_store_atomic`` (top), ``dr7`` (L1 unit)
    * - DR8
      - A flag written with a plain store stays in the WCB below the high-water
        mark and the consumer spins for ever.
      - high
      - A WCB age limit, 1,024 cycles by default.
-     - ``dr8_plain_flag`` (top, cycle watchdog), ``l1_dr8`` (L1 unit)
+     - ``dr8_plain_flag_spin`` (top, cycle watchdog), ``dr8`` (L1 unit)
    * - DR9
      - One reserved credit per bank returns about 8 cycles after its line
        leaves, so 16 dirty lines in one bank miss the promotion budget.
      - medium
      - Drain lines also use the normal lane when it holds only drain traffic.
-     - ``l1_lane_choice`` (L1 unit). Latency measurement open: needs the
-       detector
+     - ``dr9`` and ``lane_behind`` (L1 unit). Latency measurement open: needs
+       the detector
    * - DR10
      - A drain line queued behind the releaser's own load miss to the same
        line is acknowledged only after the fill, about 230 cycles.
      - high
      - A write is acknowledged when it joins a target list.
-     - ``dr10_ack_on_join`` (top, agent-scope drain), ``l2_dr10`` (bank unit)
+     - ``dr10_drain_inflight`` (top, agent-scope drain), ``dr10`` (bank unit)
    * - DR11
      - Maskless single-port arrays make every write take two slots, so more
        than about 18% stores miss the 85% throughput target.
@@ -104,7 +105,7 @@ Findings of the first review
        than eight relaxed atomics.
      - medium
      - ``sync_slots`` defaults to 4. The loaded case is reported as a figure.
-     - ``l1_sync_slots`` (L1 unit, the limit). Latency figure open: needs the
+     - ``sync_slots`` (L1 unit, the limit). Latency figure open: needs the
        detector
    * - DR13
      - A write-back queue that holds entries until B allows 0.08 lines per
@@ -112,20 +113,21 @@ Findings of the first review
      - high
      - The data entry is freed at the last W beat and the address waits in an
        outstanding-write table until B.
-     - ``dr13_dirty_readthrough`` (top), ``mem_wb_bandwidth`` (port unit)
+     - ``dr13_readthrough`` (top), ``bw_write`` (port unit)
    * - DR14
      - Y's release store allocates a partial line for flag F, and X's acquire
        of F misses to memory.
      - high
      - Word accesses hit a partial line when their bytes are dirty.
-     - ``dr14_partial_hit`` (top), ``l2_dr14`` (bank unit)
+     - ``dr14_partial_flag`` (top), ``dr14`` (bank unit)
    * - DR15
      - A fill returns SLVERR while a drain write waits in its target list, and
        the acknowledged write is dropped.
      - high
      - Writes in the target list are still performed as a partial dirty line.
        Reads and atomics get the error.
-     - ``axi_read_error`` (top), ``l2_dr15`` (bank unit)
+     - ``dr15`` (bank unit). ``err_axi_rd`` (top) is a known failure until
+       system scope writes the L2 back for its final memory check
    * - DR16
      - At a bank with full MSHRs, Y's load at its crosspoint head loses every
        freed MSHR to other CUs, and a drain line behind it waits without
@@ -133,7 +135,8 @@ Findings of the first review
      - high
      - A refused CU is owed an MSHR and freed MSHRs go round-robin to owed
        CUs first.
-     - ``l2_mshr_full`` (bank unit). Top-level test open: needs the detector
+     - ``mshr_full`` (bank unit, finishing only, no wait bound measured).
+       Top-level test open: needs the detector
    * - DR17
      - An invalidate walk drops a partial line whose fill is in flight, and
        the fill then returns memory data without the dirty bytes.
