@@ -1,0 +1,115 @@
+# Rizhao-SCC
+
+Rizhao-SCC is a scoped-coherence cache hierarchy for a 16-CU data-center GPU,
+written in SystemVerilog. It sits between the compute units' load-store ports
+and four AXI4 memory ports: sixteen write-through L1 data caches, a
+credit-based crossbar, eight write-back L2 banks with atomics, and an APB4
+control block, all on one clock.
+
+```
+ CU 0 ... CU 15 load-store ports                          APB4
+   |         |                                              |
+ rz_l1 ... rz_l1      16 KiB, 4-way, 16-line WCB,         rz_ctrl ── irq_o
+   |         |        32 miss entries
+ +---------------------------------------------+
+ | rz_xbar   requests 16 x 8, responses 8 x 16  |
+ |           normal and reserved lanes, credits |
+ +---------------------------------------------+
+   |    |    |    |    |    |    |    |
+ rz_l2_bank x 8       64 KiB, 16-way, 64 MSHRs, atomic unit
+   \____/    \____/    \____/    \____/
+ rz_mem_port x 4      AXI4 masters, 256-bit, write-back queue
+```
+
+## Features
+
+- One configuration struct (`rz_pkg::rz_cfg_t`): 2 to 16 CUs, 1 to 8 banks,
+  request and response structs as type parameters.
+- L1: 16 KiB, 4-way, 64-byte lines, write-through with no allocate on a store
+  miss, one load hit per cycle, one-cycle flash invalidate, 16-line
+  write-combining buffer with byte masks, high-water and age drains, 32 miss
+  entries with hits under misses, no-install marking of fills in flight, a
+  drain engine with the snapshot rule, per-bank issue and agent-scope release
+  and acquire handling.
+- Crossbar: per-pair crosspoint buffers with credits on both networks, a
+  reserved lane for drain traffic, round-robin arbitration, two cycles each
+  way.
+- L2 bank: 64 KiB, 16-way, write-back, write-allocate without fetch, byte
+  dirty masks with partial lines, four data sub-banks with a write-retire
+  buffer, 64 MSHRs with ordered target lists, writes acknowledged on joining a
+  list, retry at the crosspoint head with owed MSHRs handed out round-robin,
+  and an atomic unit (add, signed and unsigned min and max, exchange,
+  compare-and-swap, load and store, 4 and 8 bytes) with same-line forwarding.
+- Memory port: AXI4 reads on one ID per MSHR with out-of-order and interleaved
+  data, write-back queue freed at the last W beat, a 128-entry
+  outstanding-write table, reads held behind write-backs of the same line, and
+  per-bank drains.
+- Control: APB4 registers for identification, build configuration, WCB
+  thresholds, sticky error status with the first error's address and source,
+  and the interrupt enable. `sw/rz_scc_regs.h` is the C register header.
+- Verification: a C reference model over DPI that checks the three rules of
+  the memory model, a SystemVerilog top-level testbench with an AXI memory
+  model of 200 cycles latency, unit testbenches, rumur models of the promotion
+  protocol, and a mutant table.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| L1 miss that hits in the L2, no other traffic, 16x8 | at most 20 cycles | 13 cycles | `make latency` |
+| L2 read hits, all 16 CUs, 16x8 (each CU streams its own lines, so the banks are loaded evenly) | at least 85% of 8 lines per cycle | 93.3% (7.47 per cycle) | `make test-top`, test `dr11_throughput` |
+| same with 30% stores | at least 85% | 89.0% | `make test-top`, test `dr11_throughput` |
+| Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
+| Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
+| Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
+| Promotion protocol, message model | passes | 1,177,393 states | `make model` |
+| Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
+
+## Using it
+
+The top is `rz_scc` in `rtl/top/`, configured by one `rz_pkg::rz_cfg_t`
+parameter, and `rz_scc_build` sets the same build from integer parameters.
+`rtl/rz_scc.f` lists every file. The ports and registers are specified in
+`doc/interface.rst`, the units in `doc/microarchitecture.rst`, and the review
+findings with their tests in `doc/design_review.rst`.
+
+```
+make lint      # Verilator -Wall and slang on the 16x8, 4x2 and 2x1 builds
+make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
+make test      # unit tests, reference model tests and top-level tests
+make mutants   # deliberate one-line RTL faults against their tests
+make model     # rumur models of the promotion protocol (not part of CI)
+```
+
+The test command is `make test`. CI runs `bash .ci/run`, which also runs lint,
+elab and mutants and ends with one `N passed, N failed` line. It needs
+Verilator 5.052, slang and Yosys with `read_slang` on the path.
+
+## Known issues
+
+- The scope-mismatch detector is not built, so cross-CU synchronization at
+  workgroup scope is not promoted and reads stale data. Tests `known_wg_mp`,
+  `promo_shared_word_mask`, `promo_agent_release_pending` and
+  `promo_detector_back_to_back` fail for this reason and are marked known.
+- System scope is not built: no all-bank write-back, no walk engine, no
+  memory-port drain for fences, and system-scope atomics are handled as agent
+  scope. Tests `system_writeback`, `rand_small_s1`, `rand_large_s7`,
+  `err_axi_rd` and `err_axi_wr` fail their final memory comparison (or, for
+  `err_axi_wr`, see no write error) for this reason and are marked known. The
+  reference model finds no violation during their traffic.
+- The maintenance command (flush, invalidate-all) and the event counters are
+  not in the control block yet. Their offsets answer PSLVERR.
+- Mutants M003, M006, M009, M011 and M015 survive their tests. Each looks
+  equivalent (an out-of-range loop bound, or a default that every field
+  overwrites), but none has been proved equivalent yet.
+- A line read that finds a partial line in the L2 writes the dirty bytes back
+  and refetches the line instead of merging the fill.
+- The throughput figure comes from each CU streaming its own lines, not from
+  uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
+  bank only 0.4 flits per cycle, because a CU's next head waits for the
+  previous one's commit.
+- The design has not been synthesized or timed. Coverage and formal runs are
+  not set up yet.
+- After a mid-traffic reset the testbench checks the AXI response channels
+  only for ready staying low through edge 3, because nothing can be
+  outstanding at edge 4.
