@@ -48,9 +48,13 @@ elab:
 -include dv/murphi/model.mk
 
 
+# Each test target comes from a fragment under dv/. A fragment that is gone
+# must fail, not shrink the suite.
+TEST_TARGETS := test-model test-xbar test-mem test-ctrl test-l1 test-l2 test-top
 test:
-	@rc=0; for t in test-model test-xbar test-mem test-ctrl test-l1 test-l2 test-top; do \
-	  if $(MAKE) -n $$t >/dev/null 2>&1; then \
+	@rc=0; known=$$($(MAKE) -pRrq 2>/dev/null | sed -n 's/^\(test-[a-z0-9]*\):.*/\1/p' | sort -u); \
+	for t in $(TEST_TARGETS); do \
+	  if echo "$$known" | grep -qx "$$t"; then \
 	    $(MAKE) --no-print-directory $$t || rc=1; \
 	  else \
 	    echo "FAIL $$t (target missing)"; rc=1; \
