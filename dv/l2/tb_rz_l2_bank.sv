@@ -51,6 +51,7 @@ module tb_rz_l2_bank;
   logic                     wb_ready;
   rz_mem_wb_t               wb;
   logic                     drain_req;
+  logic                     mem_drain_done;
   logic                     err_valid;
   logic         [AddrW-1:0] err_addr;
   logic         [CuIdW-1:0] err_cu;
@@ -84,7 +85,7 @@ module tb_rz_l2_bank;
       .mem_wb_ready_i        (wb_ready),
       .mem_wb_o              (wb),
       .mem_drain_req_o       (drain_req),
-      .mem_drain_done_i      (1'b0),
+      .mem_drain_done_i      (mem_drain_done),
       .err_valid_o           (err_valid),
       .err_addr_o            (err_addr),
       .err_cu_o              (err_cu)
@@ -98,6 +99,7 @@ module tb_rz_l2_bank;
   int unsigned     lat_min = 4;
   int unsigned     lat_max = 40;
   bit              hold_fills = 1'b0;
+  int unsigned     b_lat_max = 0;
 
   // Counters
   int unsigned     errors = 0;
@@ -109,6 +111,8 @@ module tb_rz_l2_bank;
   int unsigned     mem_wbs = 0;
   int unsigned     err_pulses = 0;
   int unsigned     fill_errors = 0;
+  int unsigned     drains = 0;
+  int unsigned     sys_checks = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -149,6 +153,24 @@ module tb_rz_l2_bank;
     return mem.exists(line) ? mem[line] : init_line(line);
   endfunction
 
+  // Memory as seen once a write-back has its B response, and the cycle of
+  // the last committed write to each line
+  data_t acked[line_t];
+  longint unsigned last_write[line_t];
+
+  function automatic data_t acked_get(line_t line);
+    return acked.exists(line) ? acked[line] : init_line(line);
+  endfunction
+
+  // Another master writes memory behind the bank
+  task automatic external_write(line_t line, int unsigned offset, logic [63:0] value);
+    data_t data;
+    data = mem_get(line);
+    data[offset*8+:64] = value;
+    mem[line] = data;
+    acked[line] = data;
+  endtask
+
   // Request queues, one per (CU, lane), and the pipeline occupancy
   rz_xreq_t        pending     [Queues] [$];
   bit              in_pipe     [Queues];
@@ -169,6 +191,11 @@ module tb_rz_l2_bank;
     bit              inval;
     longint unsigned commit_cycle;
     longint unsigned accept_cycle;
+    int unsigned     sys;
+    line_t           line;
+    int unsigned     base;
+    bit              size64;
+    logic [63:0]     result;
   } expect_t;
 
   expect_t expected[int unsigned];
@@ -226,6 +253,26 @@ module tb_rz_l2_bank;
     rz_xreq_t flit;
     flit = blank(RZ_XREQ_FENCE, '0);
     flit.order = RZ_ORD_ACQUIRE;
+    push(cu, RZ_LANE_NORMAL, flit);
+  endtask
+
+  task automatic fence_sys(int unsigned cu, rz_order_e order);
+    rz_xreq_t flit;
+    flit = blank(RZ_XREQ_FENCE, '0);
+    flit.order = order;
+    flit.scope = RZ_SCOPE_SYSTEM;
+    push(cu, RZ_LANE_NORMAL, flit);
+  endtask
+
+  task automatic atomic_sys(int unsigned cu, line_t line, int unsigned offset, rz_amo_e amo,
+                            bit size64, logic [63:0] operand, rz_order_e order = RZ_ORD_RELAXED);
+    rz_xreq_t flit;
+    flit = blank(RZ_XREQ_ATOMIC, make_addr(line, offset));
+    flit.amo = amo;
+    flit.size64 = size64;
+    flit.data[63:0] = operand;
+    flit.order = order;
+    flit.scope = ($urandom_range(3) == 0) ? RZ_SCOPE_RSVD : RZ_SCOPE_SYSTEM;
     push(cu, RZ_LANE_NORMAL, flit);
   endtask
 
@@ -323,7 +370,12 @@ module tb_rz_l2_bank;
         err_allowed: 1'b0,
         inval: 1'b0,
         commit_cycle: cycle,
-        accept_cycle: accept_cycle[queue]
+        accept_cycle: accept_cycle[queue],
+        sys: 0,
+        line: line,
+        base: 0,
+        size64: 1'b0,
+        result: '0
     };
     case (flit.kind)
       RZ_XREQ_READ: begin
@@ -339,7 +391,8 @@ module tb_rz_l2_bank;
           if (flit.mask[b]) value[b*8+:8] = flit.data[b*8+:8];
         end
         gold[line] = value;
-        exp.kind   = RZ_XRSP_WRITE_ACK;
+        last_write[line] = cycle;
+        exp.kind = RZ_XRSP_WRITE_ACK;
       end
       RZ_XREQ_ATOMIC: begin
         exp.kind  = RZ_XRSP_ATOMIC;
@@ -360,17 +413,58 @@ module tb_rz_l2_bank;
             if (flit.size64) value[base*8+:64] = result;
             else value[base*8+:32] = result[31:0];
             gold[line] = value;
+            last_write[line] = cycle;
           end
           exp.data = data_t'(old);
+          if (flit.scope >= RZ_SCOPE_SYSTEM) begin
+            exp.sys = 2;
+            exp.base = base;
+            exp.size64 = flit.size64;
+            exp.result = writes ? result : old;
+          end
         end
       end
-      RZ_XREQ_FENCE: exp.kind = RZ_XRSP_FENCE;
+      RZ_XREQ_FENCE: begin
+        exp.kind = RZ_XRSP_FENCE;
+        if (flit.scope >= RZ_SCOPE_SYSTEM && flit.order != RZ_ORD_RELAXED) exp.sys = 1;
+      end
       default: return;
     endcase
     if (expected.exists({flit.cu, flit.id})) begin
       fail($sformatf("id %0d of cu %0d reused while outstanding", flit.id, flit.cu));
     end
     expected[{flit.cu, flit.id}] = exp;
+  endtask
+
+  // When a system-scope response leaves, memory holds every write committed
+  // before it, on each line not written since then
+  task automatic check_memory(expect_t exp);
+    data_t value;
+    logic [63:0] word;
+    if (exp.sys == 1) begin
+      sys_checks++;
+      foreach (touched[line]) begin
+        if (poisoned.exists(line)) continue;
+        if (last_write.exists(line) && last_write[line] >= exp.commit_cycle) continue;
+        if (acked_get(line) != gold_get(line)) begin
+          fail($sformatf("system fence answered before line %h reached memory", line));
+        end
+      end
+    end else if (exp.sys == 2 && !exp.err && last_write.exists(
+            exp.line
+        ) && last_write[exp.line] == exp.commit_cycle) begin
+      sys_checks++;
+      value = acked_get(exp.line);
+      word  = exp.size64 ? value[exp.base*8+:64] : {32'h0, value[exp.base*8+:32]};
+      if (word != exp.result) begin
+        fail($sformatf(
+             "system atomic on %h answered with memory holding %h, expected %h",
+             exp.line,
+             word,
+             exp.result
+             ));
+      end
+    end
   endtask
 
   // Response check
@@ -387,6 +481,7 @@ module tb_rz_l2_bank;
     end
     exp = expected[key];
     expected.delete(key);
+    check_memory(exp);
     seen_data[key]   = xrsp.data;
     last_rsp_latency = cycle - exp.accept_cycle + 1;
     if (xrsp.kind != exp.kind) begin
@@ -429,6 +524,23 @@ module tb_rz_l2_bank;
 
   read_t reads[$];
   bit    mshr_busy[NumMshr];
+
+  // Write-backs wait for their B response in order, and a drain completes
+  // once every write-back handed over up to its request has one
+  typedef struct {
+    line_t           line;
+    data_t           data;
+    logic [63:0]     strb;
+    longint unsigned due;
+  } bresp_t;
+
+  bresp_t                 bresps             [     $];
+  longint unsigned        wb_handed = 0;
+  longint unsigned        wb_acked = 0;
+  longint unsigned        drain_target = 0;
+  bit                     drain_open = 1'b0;
+  bit                     drain_pulse = 1'b0;
+  logic            [63:0] wb_strb_seen       [line_t];
 
   // Drive at the falling edge
   always @(negedge clk) begin
@@ -490,6 +602,8 @@ module tb_rz_l2_bank;
           ($urandom_range(99) < credit_pct);
     end
     credit_reserved <= '0;
+    mem_drain_done  <= rst_n && drain_pulse;
+    drain_pulse = 1'b0;
     rd_ready <= rst_n && ($urandom_range(99) < rd_ready_pct);
     wb_ready <= rst_n && ($urandom_range(99) < wb_ready_pct);
   end
@@ -585,7 +699,36 @@ module tb_rz_l2_bank;
           if (wb.strb[b]) value[b*8+:8] = wb.data[b*8+:8];
         end
         mem[wb.line] = value;
+        wb_strb_seen[wb.line] = wb.strb;
+        wb_handed++;
+        bresps.push_back('{line: wb.line, data: wb.data, strb: wb.strb,
+                         due: cycle + $urandom_range(b_lat_max)});
       end
+
+      // B responses in order
+      while (bresps.size() != 0 && bresps[0].due <= cycle) begin
+        data_t value;
+        value = acked_get(bresps[0].line);
+        for (int unsigned b = 0; b < LineBytes; b++) begin
+          if (bresps[0].strb[b]) value[b*8+:8] = bresps[0].data[b*8+:8];
+        end
+        acked[bresps[0].line] = value;
+        wb_acked++;
+        void'(bresps.pop_front());
+      end
+
+      // Drain requests
+      if (mem_drain_done && !drain_open) fail("drain done without a request");
+      if (drain_req) begin
+        drains++;
+        if (drain_open) fail("second drain request while one is outstanding");
+        drain_open   = 1'b1;
+        drain_target = wb_handed;
+      end
+      if (drain_open && !mem_drain_done && !drain_pulse && wb_acked >= drain_target) begin
+        drain_pulse = 1'b1;
+      end
+      if (mem_drain_done) drain_open = 1'b0;
     end
   end
 
@@ -1010,6 +1153,12 @@ module tb_rz_l2_bank;
     end
     expected.delete();
     reads.delete();
+    bresps.delete();
+    drain_open = 1'b0;
+    drain_pulse = 1'b0;
+    wb_handed = 0;
+    wb_acked = 0;
+    foreach (mem[line]) acked[line] = mem[line];
     foreach (mshr_busy[i]) mshr_busy[i] = 1'b0;
     for (int unsigned c = 0; c < NumCu; c++) slots_used[c] = 0;
     gold.delete();
@@ -1019,6 +1168,230 @@ module tb_rz_l2_bank;
     random_traffic(60, 24, 6, 1'b0);
     run_until_idle("reset", 1000000);
     read_back("reset");
+  endtask
+
+  // Wait for one response, with a watchdog
+  task automatic wait_response(int unsigned key, string what, longint unsigned limit = 20000);
+    longint unsigned start;
+    start = cycle;
+    while (!seen_data.exists(
+        key
+    )) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail({what, ": no response"});
+        return;
+      end
+    end
+  endtask
+
+  // Flush walk: dirty bytes reach memory with their own strobes, lines stay
+  task automatic test_walk_flush();
+    line_t lines[$];
+    logic [63:0] masks[$];
+    line_t line;
+    int unsigned reads_before;
+    int unsigned wbs_before;
+    int unsigned key;
+    b_lat_max = 120;
+    // Full dirty lines, partial lines, and clean lines
+    for (int unsigned i = 0; i < 24; i++) begin
+      line = make_line(700 + i, (i * 5) % 64);
+      if (i % 3 == 0) begin
+        read(i % NumCu, line);
+        run_until_idle("walk_flush read");
+        write(i % NumCu, line, 64'h0000_00ff_0000_0f0f << (i % 8), random_data());
+        masks.push_back(64'h0000_00ff_0000_0f0f << (i % 8));
+      end else if (i % 3 == 1) begin
+        write(i % NumCu, line, 64'hf0f0 << (2 * i), random_data());
+        masks.push_back(64'hf0f0 << (2 * i));
+      end else begin
+        read(i % NumCu, line);
+        masks.push_back(64'h0);
+      end
+      lines.push_back(line);
+    end
+    run_until_idle("walk_flush fill");
+    wb_strb_seen.delete();
+    wbs_before = mem_wbs;
+    fence_sys(3, RZ_ORD_RELEASE);
+    key = {CuIdW'(3), TxnIdW'(next_id[3] - 1)};
+    wait_response(key, "walk_flush fence");
+    run_until_idle("walk_flush");
+    if (drains == 0) fail("flush walk did not drain the memory port");
+    if (mem_wbs - wbs_before != 16) begin
+      fail($sformatf("flush wrote back %0d lines, expected 16", mem_wbs - wbs_before));
+    end
+    foreach (lines[i]) begin
+      if (masks[i] == 0) begin
+        if (wb_strb_seen.exists(lines[i])) fail($sformatf("clean line %h written back", lines[i]));
+      end else if (!wb_strb_seen.exists(lines[i])) begin
+        fail($sformatf("dirty line %h not written back", lines[i]));
+      end else if (wb_strb_seen[lines[i]] != masks[i]) begin
+        fail($sformatf("line %h strobe %h, expected %h", lines[i], wb_strb_seen[lines[i]], masks[i]
+             ));
+      end
+    end
+    // Dirty masks were cleared, so a second flush writes nothing back
+    wbs_before = mem_wbs;
+    fence_sys(4, RZ_ORD_RELEASE);
+    run_until_idle("walk_flush again");
+    if (mem_wbs != wbs_before) fail("second flush wrote back lines again");
+    // Full lines stay cached, so memory changed behind the bank is not seen.
+    // Partial lines were dropped, so the read-back fetches them.
+    reads_before = mem_reads;
+    foreach (lines[i]) begin
+      if (i % 3 != 1) begin
+        external_write(lines[i], 0, 64'hdead_beef_0000_0000 | 64'(i));
+        read(i % NumCu, lines[i]);
+      end
+    end
+    run_until_idle("walk_flush kept");
+    if (mem_reads != reads_before) fail("flush dropped full lines");
+    read_back("walk_flush");
+  endtask
+
+  // Invalidate walk: dirty bytes reach memory and every line is dropped
+  task automatic test_walk_inval();
+    line_t lines[$];
+    line_t line;
+    int unsigned reads_before;
+    b_lat_max = 60;
+    for (int unsigned i = 0; i < 40; i++) begin
+      line = make_line(800 + i / 4, i % 16);
+      lines.push_back(line);
+      if (i % 2 == 0) read(i % NumCu, line);
+      else write(i % NumCu, line, random_mask(), random_data());
+    end
+    run_until_idle("walk_inval fill");
+    fence_sys(5, ($urandom_range(1) != 0) ? RZ_ORD_ACQUIRE : RZ_ORD_ACQ_REL);
+    run_until_idle("walk_inval");
+    if (drains == 0) fail("invalidate walk did not drain the memory port");
+    // Another master changes every line, and reads must see it
+    foreach (lines[i]) begin
+      external_write(lines[i], 8 * (i % 8), {$urandom, $urandom});
+      gold[lines[i]] = mem_get(lines[i]);
+    end
+    reads_before = mem_reads;
+    foreach (lines[i]) read(i % NumCu, lines[i]);
+    run_until_idle("walk_inval reads");
+    if (mem_reads == reads_before) fail("invalidate kept lines");
+    read_back("walk_inval");
+  endtask
+
+  // An invalidate walk meets a partial line whose refetch is in flight, a
+  // store joined to that miss, and a store joined to a plain read miss
+  task automatic test_walk_dr17();
+    line_t partial;
+    line_t plain;
+    int unsigned key;
+    lat_min = 60;
+    lat_max = 80;
+    b_lat_max = 30;
+    partial = make_line(900, 9);
+    plain = make_line(901, 10);
+    write(0, partial, 64'h0000_0000_ff00_00ff, random_data());
+    run_until_idle("dr17 partial");
+    hold_fills = 1'b1;
+    read(1, partial);
+    read(2, plain);
+    repeat (30) @(posedge clk);
+    write(3, partial, 64'h00ff_0000_0000_ff00, random_data());
+    write(4, plain, 64'hff00_0000_0000_0000, random_data());
+    repeat (20) @(posedge clk);
+    fence_sys(5, RZ_ORD_ACQUIRE);
+    key = {CuIdW'(5), TxnIdW'(next_id[5] - 1)};
+    repeat (400) @(posedge clk);
+    if (seen_data.exists(key)) fail("invalidate finished while fills were held");
+    hold_fills = 1'b0;
+    wait_response(key, "dr17 fence");
+    run_until_idle("dr17");
+    // Both stores are in memory, and the lines were dropped
+    if (acked_get(partial) != gold_get(partial)) fail("partial line lost at the walk");
+    if (acked_get(plain) != gold_get(plain)) fail("store joined to a miss lost at the walk");
+    external_write(partial, 48, 64'h5555_0000_aaaa_0001);
+    external_write(plain, 0, 64'h6666_0000_bbbb_0002);
+    gold[partial] = mem_get(partial);
+    gold[plain]   = mem_get(plain);
+    read_back("dr17");
+  endtask
+
+  // System atomics read memory, not the L2 copy, and write through
+  task automatic test_sys_atomic();
+    line_t line;
+    int unsigned key;
+    int unsigned reads_before;
+    b_lat_max = 80;
+    // Clean copy in the L2, memory changed behind it
+    line = make_line(950, 3);
+    read(0, line);
+    run_until_idle("sys_atomic warm");
+    external_write(line, 8, 64'h0000_0000_0000_1000);
+    gold[line]   = mem_get(line);
+    reads_before = mem_reads;
+    atomic_sys(1, line, 8, RZ_AMO_ADD, 1'b1, 64'h5);
+    key = last_key(1);
+    run_until_idle("sys_atomic clean");
+    expect_old(key, 64'h1000, "system atomic on a clean copy");
+    if (mem_reads == reads_before) fail("system atomic did not read memory");
+    // Dirty copy in the L2, written back before the fresh read
+    line = make_line(951, 4);
+    write(2, line, 64'h0000_0000_0000_00ff, {448'h0, 64'h0000_0000_0000_0077});
+    run_until_idle("sys_atomic dirty warm");
+    atomic_sys(3, line, 0, RZ_AMO_XCHG, 1'b1, 64'h1234, RZ_ORD_ACQUIRE);
+    key = last_key(3);
+    run_until_idle("sys_atomic dirty");
+    expect_old(key, 64'h77, "system atomic on a dirty copy");
+    // Miss, every order, 4 and 8 bytes
+    for (int unsigned i = 0; i < 16; i++) begin
+      line = make_line(960 + i, i);
+      atomic_sys(i, line, 4 * (i % 16) & ~((i % 2) * 4), rz_amo_e'(1 + i % 8), i % 2, {
+                 $urandom, $urandom}, rz_order_e'(i % 4));
+    end
+    run_until_idle("sys_atomic misses");
+    // Back to back on one word from every CU
+    line = make_line(980, 7);
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      atomic_sys(cu, line, 16, RZ_AMO_ADD, 1'b0, 64'(cu + 1));
+    end
+    run_until_idle("sys_atomic stream");
+    if (sys_checks < 2 + 16) fail($sformatf("only %0d system responses checked", sys_checks));
+    if (gold_get(line) [16*8+:32] != acked_get(line) [16*8+:32])
+      fail("stream result not in memory");
+    read_back("sys_atomic");
+  endtask
+
+  // Walks and system atomics racing loads, stores and atomics
+  task automatic test_walk_race();
+    line_t line;
+    offer_pct = 90;
+    credit_pct = 70;
+    rd_ready_pct = 70;
+    wb_ready_pct = 50;
+    lat_min = 2;
+    lat_max = 200;
+    b_lat_max = 100;
+    for (int unsigned round = 0; round < 8; round++) begin
+      random_traffic(12, 24, 6, 1'b0);
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        if ($urandom_range(99) < 15) begin
+          fence_sys(cu, rz_order_e'(1 + $urandom_range(2)));
+        end else if ($urandom_range(99) < 20) begin
+          line = make_line($urandom_range(23), $urandom_range(5));
+          atomic_sys(cu, line, 8 * $urandom_range(7), rz_amo_e'($urandom_range(8)), 1'b1, {
+                     $urandom, $urandom}, rz_order_e'($urandom_range(3)));
+        end
+      end
+      random_traffic(12, 24, 6, 1'b0);
+    end
+    run_until_idle("walk_race", 3000000);
+    if (drains == 0) fail("no drain in the race");
+    $display("INFO walk_race: %0d drains, %0d system responses checked", drains, sys_checks);
+    offer_pct = 100;
+    credit_pct = 100;
+    rd_ready_pct = 100;
+    wb_ready_pct = 100;
+    read_back("walk_race");
   endtask
 
   // Main
@@ -1057,6 +1430,11 @@ module tb_rz_l2_bank;
       "random": test_random(1'b0);
       "random_errors": test_random(1'b1);
       "reset": test_reset();
+      "walk_flush": test_walk_flush();
+      "walk_inval": test_walk_inval();
+      "walk_dr17": test_walk_dr17();
+      "sys_atomic": test_sys_atomic();
+      "walk_race": test_walk_race();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -5,7 +5,9 @@
 // merge, and W hands merged lines to the retire buffer. Same-line accesses
 // follow each other every cycle, taking rows, line state, MSHR and line data
 // from the accesses ahead of them. One that cannot commit is answered with
-// retry and stays at its crosspoint head.
+// retry and stays at its crosspoint head. System-scope fences and atomics
+// hand their response to the walk engine, which writes back, drains the
+// memory port and then answers.
 module rz_l2_bank
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -165,6 +167,19 @@ module rz_l2_bank
   logic       [   LineAddrW-1:0] rd_line;
   logic       [     MshrIdW-1:0] rd_mshr;
 
+  // Walk engine signals
+  logic                          walk_valid;
+  l2_src_e                       walk_src;
+  l2_req_t                       walk_req;
+  logic       [      L2WayW-1:0] walk_way;
+  logic                          walk_ready;
+  logic                          walk_busy;
+  logic                          walk_invalidate;
+  logic       [      L2SetW-1:0] walk_set;
+  l2_line_t   [      L2Ways-1:0] walk_lines;
+  logic                          park_valid;
+  logic       [       WordW-1:0] park_old;
+
   // Tag stage and D register
   logic       [   LineAddrW-1:0] t_line;
   logic       [      L2SetW-1:0] t_set;
@@ -204,6 +219,11 @@ module rz_l2_bank
       .replay_way_i    (replay_way),
       .replay_err_i    (replay_err),
       .replay_ready_o  (replay_ready),
+      .walk_valid_i    (walk_valid),
+      .walk_src_i      (walk_src),
+      .walk_req_i      (walk_req),
+      .walk_way_i      (walk_way),
+      .walk_ready_o    (walk_ready),
       .fill_valid_i    (mem_fill_valid_i),
       .fill_i          (mem_fill_i),
       .fill_mshr_o     (fill_mshr),
@@ -300,6 +320,9 @@ module rz_l2_bank
   logic                     dec_writes_line;
   logic                     dec_err_pulse;
   logic                     dec_replay_done;
+  logic                     dec_walk_retry;
+  logic                     dec_walk_fence;
+  logic                     dec_walk_atomic;
 
   assign wb_room = (32'(wb_count) + 32'(m_valid && m_evict) + 32'(wb_push)) < WbDepth;
 
@@ -307,51 +330,56 @@ module rz_l2_bank
       .BankIndex(BankIndex),
       .BankBits (BankBits)
   ) u_decide (
-      .valid_i      (d_valid),
-      .src_i        (d_src),
-      .retry_i      (d_retry),
-      .req_i        (d_req),
-      .set_i        (d_set),
-      .legal_i      (d_legal),
-      .cam_hit_i    (d_cam_hit),
-      .lines_i      (d_lines),
-      .plru_i       (d_plru),
-      .replay_way_i (d_way),
-      .replay_err_i (d_err),
-      .tag_row_i    (d_tag_row),
-      .dirty_row_i  (d_dirty_row),
-      .query_count_i(query_count),
-      .query_err_i  (query_err),
-      .alloc_ok_i   (alloc_ok),
-      .wb_room_i    (wb_room),
-      .replay_free_i(replay_free),
-      .line_o       (d_line),
-      .tag_o        (d_tag),
-      .way_match_o  (way_match),
-      .retry_o      (dec_retry),
-      .refuse_o     (dec_refuse),
-      .commit_o     (dec_commit),
-      .join_o       (dec_join),
-      .alloc_o      (dec_alloc),
-      .way_o        (dec_way),
-      .data_read_o  (dec_data_read),
-      .state_write_o(dec_state_write),
-      .line_state_o (dec_line),
-      .touch_o      (dec_touch),
-      .tag_write_o  (dec_tag_write),
-      .dirty_write_o(dec_dirty_write),
-      .dirty_read_o (dec_dirty_read),
-      .new_mask_o   (dec_new_mask),
-      .evict_o      (dec_evict),
-      .evict_late_o (dec_evict_late),
-      .evict_mask_o (dec_evict_mask),
-      .evict_line_o (dec_evict_line),
-      .op_o         (dec_op),
-      .rsp_o        (dec_rsp),
-      .rsp_atomic_o (dec_rsp_atomic),
-      .writes_line_o(dec_writes_line),
-      .err_pulse_o  (dec_err_pulse),
-      .replay_done_o(dec_replay_done)
+      .valid_i          (d_valid),
+      .src_i            (d_src),
+      .retry_i          (d_retry),
+      .req_i            (d_req),
+      .set_i            (d_set),
+      .legal_i          (d_legal),
+      .cam_hit_i        (d_cam_hit),
+      .lines_i          (d_lines),
+      .plru_i           (d_plru),
+      .replay_way_i     (d_way),
+      .replay_err_i     (d_err),
+      .tag_row_i        (d_tag_row),
+      .dirty_row_i      (d_dirty_row),
+      .query_count_i    (query_count),
+      .query_err_i      (query_err),
+      .alloc_ok_i       (alloc_ok),
+      .wb_room_i        (wb_room),
+      .replay_free_i    (replay_free),
+      .walk_busy_i      (walk_busy),
+      .walk_invalidate_i(walk_invalidate),
+      .line_o           (d_line),
+      .tag_o            (d_tag),
+      .way_match_o      (way_match),
+      .retry_o          (dec_retry),
+      .refuse_o         (dec_refuse),
+      .commit_o         (dec_commit),
+      .join_o           (dec_join),
+      .alloc_o          (dec_alloc),
+      .way_o            (dec_way),
+      .data_read_o      (dec_data_read),
+      .state_write_o    (dec_state_write),
+      .line_state_o     (dec_line),
+      .touch_o          (dec_touch),
+      .tag_write_o      (dec_tag_write),
+      .dirty_write_o    (dec_dirty_write),
+      .dirty_read_o     (dec_dirty_read),
+      .new_mask_o       (dec_new_mask),
+      .evict_o          (dec_evict),
+      .evict_late_o     (dec_evict_late),
+      .evict_mask_o     (dec_evict_mask),
+      .evict_line_o     (dec_evict_line),
+      .op_o             (dec_op),
+      .rsp_o            (dec_rsp),
+      .rsp_atomic_o     (dec_rsp_atomic),
+      .writes_line_o    (dec_writes_line),
+      .err_pulse_o      (dec_err_pulse),
+      .replay_done_o    (dec_replay_done),
+      .walk_retry_o     (dec_walk_retry),
+      .walk_fence_o     (dec_walk_fence),
+      .walk_atomic_o    (dec_walk_atomic)
   );
 
   // Fill beat in D
@@ -398,7 +426,9 @@ module rz_l2_bank
       .update_set_i     (d_set),
       .update_way_i     (update_way),
       .update_line_i    (update_line),
-      .update_plru_o    (update_plru)
+      .update_plru_o    (update_plru),
+      .walk_set_i       (walk_set),
+      .walk_lines_o     (walk_lines)
   );
 
   rz_l2_mshr #(
@@ -568,6 +598,8 @@ module rz_l2_bank
       .a_rsp_cu_o      (a_rsp_cu),
       .a_rsp_o         (a_rsp),
       .a_writer_o      (a_writer),
+      .park_valid_o    (park_valid),
+      .park_old_o      (park_old),
       .wb_push_o       (wb_push),
       .wb_line_o       (wb_push_line),
       .wb_data_o       (wb_push_data),
@@ -634,11 +666,49 @@ module rz_l2_bank
     end
   end
 
-  // Memory drain is not used by the bank yet
-  assign mem_drain_req_o = 1'b0;
+  // Walk engine
+  logic d_sys_replay;
+
+  assign d_sys_replay = d_valid && (d_src == L2_SRC_REPLAY) && d_req.system &&
+      (d_req.kind == RZ_XREQ_ATOMIC);
+
+  rz_l2_walk #(
+      .BankIndex(BankIndex),
+      .BankBits (BankBits),
+      .WbCountW (WbCountW)
+  ) u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fence_i      (dec_walk_fence),
+      .atomic_i     (dec_walk_atomic),
+      .req_i        (d_req),
+      .replay_i     (d_sys_replay),
+      .replay_err_i (d_err),
+      .replay_set_i (d_set),
+      .replay_way_i (d_way),
+      .visit_done_i (d_valid && (d_src == L2_SRC_WALK)),
+      .visit_retry_i(dec_walk_retry),
+      .visit_way_i  (d_way),
+      .park_valid_i (park_valid),
+      .park_old_i   (park_old),
+      .set_o        (walk_set),
+      .lines_i      (walk_lines),
+      .valid_o      (walk_valid),
+      .src_o        (walk_src),
+      .req_o        (walk_req),
+      .way_o        (walk_way),
+      .ready_i      (walk_ready),
+      .wb_count_i   (wb_count),
+      .wb_push_i    (wb_push),
+      .wb_pop_i     (mem_wb_valid_o && mem_wb_ready_i),
+      .drain_req_o  (mem_drain_req_o),
+      .drain_done_i (mem_drain_done_i),
+      .busy_o       (walk_busy),
+      .invalidate_o (walk_invalidate)
+  );
 
   logic unused_inputs;
-  assign unused_inputs = ^{xrsp_credit_reserved_i, mem_drain_done_i, fill_line};
+  assign unused_inputs = ^{xrsp_credit_reserved_i, fill_line};
 
 `ifndef SYNTHESIS
   localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;

@@ -2,6 +2,8 @@
 // It compares the tag row read in T, picks a victim, and decides whether the
 // access hits, joins an MSHR, allocates one, installs a partial line or is
 // answered with retry, with every row, state and data action that follows.
+// It also decides walk visits and the start of system-scope fences and
+// atomics, which the walk engine finishes.
 module rz_l2_decide
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -32,6 +34,10 @@ module rz_l2_decide
     input logic wb_room_i,
     input logic replay_free_i,
 
+    // Walk engine
+    input logic walk_busy_i,
+    input logic walk_invalidate_i,
+
     // Decision
     output logic [LineAddrW-1:0] line_o,
     output logic [TagBits-1:0] tag_o,
@@ -59,7 +65,10 @@ module rz_l2_decide
     output logic rsp_atomic_o,
     output logic writes_line_o,
     output logic err_pulse_o,
-    output logic replay_done_o
+    output logic replay_done_o,
+    output logic walk_retry_o,
+    output logic walk_fence_o,
+    output logic walk_atomic_o
 );
 
   function automatic logic [LineAddrW-1:0] line_of(logic [TagBits-1:0] tag, logic [L2SetW-1:0] set);
@@ -178,11 +187,22 @@ module rz_l2_decide
   logic                      dec_writes_line;
   logic                      dec_err_pulse;
   logic                      dec_replay_done;
+  logic                      dec_walk_retry;
+  logic                      dec_walk_drop;
+  logic                      dec_walk_fence;
+  logic                      dec_walk_atomic;
+  logic                      sys_fence;
+  logic                      sys_atomic;
   logic      [LineBytes-1:0] base_mask;
   l2_state_e                 way_state;
 
   assign way_state = lines_i[dec_way].state;
   assign base_mask = l2_state_dirty(way_state) ? dirty_row_i[dec_way] : '0;
+
+  // Relaxed fences have nothing to wait for, even at system scope
+  assign sys_fence = (req_i.kind == RZ_XREQ_FENCE) && req_i.system &&
+      (req_i.order != RZ_ORD_RELAXED);
+  assign sys_atomic = d_atomic && req_i.system;
 
   always_comb begin
     dec_retry       = 1'b0;
@@ -205,8 +225,34 @@ module rz_l2_decide
     dec_writes_line = 1'b0;
     dec_err_pulse   = 1'b0;
     dec_replay_done = 1'b0;
+    dec_walk_retry  = 1'b0;
+    dec_walk_drop   = 1'b0;
+    dec_walk_fence  = 1'b0;
+    dec_walk_atomic = 1'b0;
 
-    if (valid_i && (src_i == L2_SRC_REPLAY)) begin
+    if (valid_i && (src_i == L2_SRC_WALK)) begin
+      // Write back a dirty way. A flush keeps a full line clean, while an
+      // invalidate, or a partial line that has no clean bytes, is dropped.
+      // A way with an MSHR is visited again after its targets are done.
+      dec_way = replay_way_i;
+      if (lines_i[dec_way].pending) begin
+        dec_walk_retry = 1'b1;
+      end else if (l2_state_dirty(way_state)) begin
+        if (!wb_room_i) begin
+          dec_walk_retry = 1'b1;
+        end else begin
+          dec_data_read = 1'b1;
+          dec_evict = 1'b1;
+          dec_state_write = 1'b1;
+          dec_walk_drop = walk_invalidate_i || (way_state == L2_PARTIAL);
+        end
+      end else if ((way_state != L2_INVALID) && walk_invalidate_i) begin
+        dec_state_write = 1'b1;
+        dec_walk_drop   = 1'b1;
+      end
+    end else if (valid_i && (src_i == L2_SRC_FINISH)) begin
+      dec_rsp = L2_RSP_PARKED;
+    end else if (valid_i && (src_i == L2_SRC_REPLAY)) begin
       // Targets replay on the way their MSHR reserved
       dec_way = replay_way_i;
       dec_replay_done = 1'b1;
@@ -238,6 +284,14 @@ module rz_l2_decide
     end else if (valid_i && (src_i == L2_SRC_XREQ)) begin
       if (retry_i) begin
         dec_retry = 1'b1;
+      end else if (sys_fence) begin
+        // Answered by the walk engine once its walk and drain are done
+        if (walk_busy_i) begin
+          dec_retry = 1'b1;
+        end else begin
+          dec_commit = 1'b1;
+          dec_walk_fence = 1'b1;
+        end
       end else if (req_i.kind == RZ_XREQ_FENCE) begin
         dec_commit = 1'b1;
         dec_rsp = L2_RSP_FENCE;
@@ -247,6 +301,22 @@ module rz_l2_decide
         dec_commit = 1'b1;
         dec_rsp = L2_RSP_ATOMIC_ERR;
         dec_err_pulse = 1'b1;
+      end else if (sys_atomic && (walk_busy_i || cam_hit_i)) begin
+        dec_retry = 1'b1;
+      end else if (sys_atomic && hit_any) begin
+        // Write back any dirty copy and refetch the line into its own way
+        if (alloc_ok_i && (wb_room_i || !l2_state_dirty(lines_i[hit_way].state))) begin
+          dec_commit = 1'b1;
+          dec_alloc = 1'b1;
+          dec_touch = 1'b1;
+          dec_state_write = 1'b1;
+          dec_data_read = 1'b1;
+          dec_evict = l2_state_dirty(lines_i[hit_way].state);
+          dec_walk_atomic = 1'b1;
+        end else begin
+          dec_retry  = 1'b1;
+          dec_refuse = !alloc_ok_i;
+        end
       end else if (cam_hit_i) begin
         // Join the target list, unless it is full or its fill failed
         if (query_err_i || (32'(query_count_i) >= L2Targets)) begin
@@ -315,6 +385,7 @@ module rz_l2_decide
         end else begin
           dec_commit = 1'b1;
           dec_alloc = 1'b1;
+          dec_walk_atomic = sys_atomic;
           dec_touch = 1'b1;
           dec_state_write = 1'b1;
           dec_tag_write = 1'b1;
@@ -341,6 +412,9 @@ module rz_l2_decide
       else dec_line.state = L2_PARTIAL;
     end
     if (dec_replay_done) dec_line.pending = !replay_free_i;
+    if (src_i == L2_SRC_WALK) begin
+      dec_line.state = dec_walk_drop ? L2_INVALID : L2_CLEAN;
+    end
   end
 
   assign dec_evict_mask = dirty_row_i[dec_way];
@@ -378,5 +452,8 @@ module rz_l2_decide
   assign writes_line_o = dec_writes_line;
   assign err_pulse_o = dec_err_pulse;
   assign replay_done_o = dec_replay_done;
+  assign walk_retry_o = dec_walk_retry;
+  assign walk_fence_o = dec_walk_fence;
+  assign walk_atomic_o = dec_walk_atomic;
 
 endmodule

@@ -37,6 +37,10 @@ module rz_l2_exec_stage
     output xrsp_t             a_rsp_o,
     output logic              a_writer_o,
 
+    // Old value of a system-scope atomic, held until its write-through ends
+    output logic             park_valid_o,
+    output logic [WordW-1:0] park_old_o,
+
     // Write-back of a victim
     output logic                 wb_push_o,
     output logic [LineAddrW-1:0] wb_line_o,
@@ -49,10 +53,6 @@ module rz_l2_exec_stage
     output logic [L2WayW-1:0] w_way_o,
     output logic [ LineW-1:0] w_line_o
 );
-
-  function automatic logic order_acquire(rz_order_e order);
-    return (order == RZ_ORD_ACQUIRE) || (order == RZ_ORD_ACQ_REL);
-  endfunction
 
   // A and W stage registers
   logic                    a_valid_q;
@@ -106,7 +106,16 @@ module rz_l2_exec_stage
       L2_RSP_ATOMIC_ERR: begin
         m_rsp_o.kind  = RZ_XRSP_ATOMIC;
         m_rsp_o.err   = 1'b1;
-        m_rsp_o.inval = order_acquire(m_req_i.order);
+        m_rsp_o.inval = l2_order_acquire(m_req_i.order);
+      end
+      L2_RSP_PARKED: begin
+        if (m_req_i.kind == RZ_XREQ_ATOMIC) begin
+          m_rsp_o.kind = RZ_XRSP_ATOMIC;
+          m_rsp_o.data[WordW-1:0] = m_req_i.data[WordW-1:0];
+          m_rsp_o.inval = l2_order_acquire(m_req_i.order);
+        end else begin
+          m_rsp_o.kind = RZ_XRSP_FENCE;
+        end
       end
       default: m_rsp_o.kind = RZ_XRSP_READ;
     endcase
@@ -176,11 +185,13 @@ module rz_l2_exec_stage
     a_rsp_o.kind            = RZ_XRSP_ATOMIC;
     a_rsp_o.bank            = BankIdW'(BankIndex);
     a_rsp_o.id              = a_req_q.id;
-    a_rsp_o.inval           = order_acquire(a_req_q.order);
+    a_rsp_o.inval           = l2_order_acquire(a_req_q.order);
     a_rsp_o.data[WordW-1:0] = atomic_old;
   end
 
-  assign a_rsp_valid_o = a_valid_q && a_rsp_atomic_q;
+  assign a_rsp_valid_o = a_valid_q && a_rsp_atomic_q && !a_req_q.system;
+  assign park_valid_o = a_valid_q && a_rsp_atomic_q && a_req_q.system;
+  assign park_old_o = atomic_old;
   assign a_rsp_cu_o = a_req_q.cu;
   assign a_writer_o = a_valid_q && a_writes_line_q;
 

@@ -31,10 +31,13 @@ package rz_l2_pkg;
     l2_state_e state;
   } l2_line_t;
 
-  typedef enum logic [1:0] {
-    L2_SRC_XREQ   = 2'd0,
-    L2_SRC_REPLAY = 2'd1,
-    L2_SRC_FILL   = 2'd2
+  // Walk visits and finishes come from the walk engine
+  typedef enum logic [2:0] {
+    L2_SRC_XREQ   = 3'd0,
+    L2_SRC_REPLAY = 3'd1,
+    L2_SRC_FILL   = 3'd2,
+    L2_SRC_WALK   = 3'd3,
+    L2_SRC_FINISH = 3'd4
   } l2_src_e;
 
   // Response made in the M stage
@@ -44,7 +47,8 @@ package rz_l2_pkg;
     L2_RSP_WRITE_ACK  = 3'd2,
     L2_RSP_FENCE      = 3'd3,
     L2_RSP_READ_ERR   = 3'd4,
-    L2_RSP_ATOMIC_ERR = 3'd5
+    L2_RSP_ATOMIC_ERR = 3'd5,
+    L2_RSP_PARKED     = 3'd6
   } l2_rsp_e;
 
   // Work for the A stage
@@ -66,6 +70,7 @@ package rz_l2_pkg;
     rz_amo_e              amo;
     logic                 size64;
     rz_order_e            order;
+    logic                 system;
   } l2_req_t;
 
   // Bytes of the word at addr[5:2] (4 bytes) or addr[5:3] (8 bytes)
@@ -87,6 +92,19 @@ package rz_l2_pkg;
 
   function automatic logic l2_state_dirty(l2_state_e state);
     return (state == L2_PARTIAL) || (state == L2_DIRTY);
+  endfunction
+
+  // Scope 3 is reserved and handled as system
+  function automatic logic l2_scope_system(rz_scope_e scope);
+    return (scope == RZ_SCOPE_SYSTEM) || (scope == RZ_SCOPE_RSVD);
+  endfunction
+
+  function automatic logic l2_order_acquire(rz_order_e order);
+    return (order == RZ_ORD_ACQUIRE) || (order == RZ_ORD_ACQ_REL);
+  endfunction
+
+  function automatic logic l2_order_release(rz_order_e order);
+    return (order == RZ_ORD_RELEASE) || (order == RZ_ORD_ACQ_REL);
   endfunction
 
   function automatic logic l2_state_full(l2_state_e state);

@@ -1,5 +1,6 @@
 // Tag stage of the L2 bank and the D-stage register it loads. It picks a
-// fill beat, then an MSHR replay, then the offered crossbar flit, decodes the
+// fill beat, then an MSHR replay, then a walk-engine access, then the offered
+// crossbar flit, decodes the
 // access and decides whether it reads the tag and dirty rows, takes them from
 // the access ahead of it, waits, or goes on marked for retry. Line state, PLRU
 // and the MSHR match are copied into D with the D-stage access's own update
@@ -37,6 +38,13 @@ module rz_l2_tag_stage
     input  logic    [ L2WayW-1:0] replay_way_i,
     input  logic                  replay_err_i,
     output logic                  replay_ready_o,
+
+    // Walk engine
+    input  logic                 walk_valid_i,
+    input  l2_src_e              walk_src_i,
+    input  l2_req_t              walk_req_i,
+    input  logic    [L2WayW-1:0] walk_way_i,
+    output logic                 walk_ready_o,
 
     // Fill beats
     input  logic                    fill_valid_i,
@@ -173,7 +181,7 @@ module rz_l2_tag_stage
   l2_req_t                xreq_req;
 
   logic                   unused_xreq;
-  assign unused_xreq = ^{xreq_i.scope, xreq_i.drain};
+  assign unused_xreq = xreq_i.drain;
 
   always_comb begin
     xreq_req.kind   = xreq_i.kind;
@@ -186,11 +194,13 @@ module rz_l2_tag_stage
     xreq_req.amo    = xreq_i.amo;
     xreq_req.size64 = xreq_i.size64;
     xreq_req.order  = xreq_i.order;
+    xreq_req.system = l2_scope_system(xreq_i.scope);
   end
 
   assign t_free_next = !t_valid_q || t_advance;
   assign replay_ready_o = t_free_next;
-  assign xreq_ready_o = enable_i && t_free_next && !replay_valid_i;
+  assign walk_ready_o = t_free_next && !replay_valid_i;
+  assign xreq_ready_o = enable_i && t_free_next && !replay_valid_i && !walk_valid_i;
   assign accept_o = xreq_valid_i && xreq_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,17 +212,19 @@ module rz_l2_tag_stage
       t_way_q   <= '0;
       t_err_q   <= 1'b0;
     end else if (t_free_next) begin
-      t_valid_q <= replay_valid_i || accept_o;
-      t_src_q   <= replay_valid_i ? L2_SRC_REPLAY : L2_SRC_XREQ;
+      t_valid_q <= replay_valid_i || walk_valid_i || accept_o;
+      t_src_q   <= replay_valid_i ? L2_SRC_REPLAY : (walk_valid_i ? walk_src_i : L2_SRC_XREQ);
       t_mshr_q  <= replay_index_i;
       t_slot_q  <= replay_slot_i;
-      t_way_q   <= replay_way_i;
-      t_err_q   <= replay_err_i;
+      t_way_q   <= replay_valid_i ? replay_way_i : walk_way_i;
+      t_err_q   <= replay_valid_i && replay_err_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (t_free_next) t_req_q <= replay_valid_i ? replay_target_i : xreq_req;
+    if (t_free_next) begin
+      t_req_q <= replay_valid_i ? replay_target_i : (walk_valid_i ? walk_req_i : xreq_req);
+    end
   end
 
   // Decode
@@ -224,20 +236,25 @@ module rz_l2_tag_stage
   logic                 t_needs_dirty;
   logic                 t_writer;
   logic                 t_may_rsp;
+  logic                 t_visit;
+  logic                 t_access;
   logic [      CuW-1:0] t_cu;
 
   assign t_line = t_req_q.addr[AddrW-1:OffsetW];
   assign t_set = t_line[BankBits+:L2SetW];
   assign t_cu = t_req_q.cu[CuW-1:0];
   assign t_legal = l2_amo_legal(t_req_q.amo, t_req_q.size64, t_req_q.addr[2:0]);
-  assign t_read = (t_req_q.kind == RZ_XREQ_READ);
-  assign t_uses_set = t_read || (t_req_q.kind == RZ_XREQ_WRITE) ||
-      ((t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal);
-  assign t_needs_dirty = (t_req_q.kind == RZ_XREQ_WRITE) ||
-      ((t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal);
-  assign t_writer = (t_req_q.kind == RZ_XREQ_WRITE) ||
-      ((t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal && (t_req_q.amo != RZ_AMO_LOAD));
-  assign t_may_rsp = (t_req_q.kind != RZ_XREQ_DRAIN_DONE);
+  // A walk visit reads the rows and line of its way. A finish only answers.
+  assign t_visit = (t_src_q == L2_SRC_WALK);
+  assign t_access = (t_src_q != L2_SRC_WALK) && (t_src_q != L2_SRC_FINISH);
+  assign t_read = t_access && (t_req_q.kind == RZ_XREQ_READ);
+  assign t_uses_set = t_visit || t_read || (t_access && (t_req_q.kind == RZ_XREQ_WRITE)) ||
+      (t_access && (t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal);
+  assign t_needs_dirty = t_visit || (t_access && (t_req_q.kind == RZ_XREQ_WRITE)) ||
+      (t_access && (t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal);
+  assign t_writer = t_access && ((t_req_q.kind == RZ_XREQ_WRITE) ||
+      ((t_req_q.kind == RZ_XREQ_ATOMIC) && t_legal && (t_req_q.amo != RZ_AMO_LOAD)));
+  assign t_may_rsp = !t_visit && (t_req_q.kind != RZ_XREQ_DRAIN_DONE);
 
   // Response queue occupancy
   logic [RspCountW-1:0] rsp_inflight;
@@ -287,7 +304,7 @@ module rz_l2_tag_stage
   assign hazard_retire = t_writer && ((32'(retire_count_i) + 32'(writers_inflight)) >= RetireDepth);
 
   assign t_retry = (t_src_q == L2_SRC_XREQ) && (pool_short || cu_short);
-  assign t_hold = fill_valid_q || ((t_src_q == L2_SRC_REPLAY) && (pool_short || cu_short)) ||
+  assign t_hold = fill_valid_q || ((t_src_q != L2_SRC_XREQ) && (pool_short || cu_short)) ||
       (!t_retry && (hazard_tag_port || hazard_dirty_port || hazard_read || hazard_retire));
   assign t_advance = t_valid_q && !t_hold;
 
@@ -412,6 +429,11 @@ module rz_l2_tag_stage
 `ifndef SYNTHESIS
   replay_first_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> !replay_valid_i);
+  walk_before_xreq_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> !walk_valid_i);
+  walk_source_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_valid_i |-> (walk_src_i == L2_SRC_WALK) || (walk_src_i == L2_SRC_FINISH));
   replay_never_retries_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t_valid_q && (t_src_q == L2_SRC_REPLAY) |-> !t_retry);

@@ -37,7 +37,11 @@ module rz_l2_tags
     input  logic     [ L2SetW-1:0] update_set_i,
     input  logic     [ L2WayW-1:0] update_way_i,
     input  l2_line_t               update_line_i,
-    output logic     [L2PlruW-1:0] update_plru_o
+    output logic     [L2PlruW-1:0] update_plru_o,
+
+    // Line state for the walk engine
+    input  logic     [L2SetW-1:0] walk_set_i,
+    output l2_line_t [L2Ways-1:0] walk_lines_o
 );
 
   localparam int unsigned TagRowW = L2Ways * TagBits;
@@ -147,6 +151,7 @@ module rz_l2_tags
   assign update_plru_o  = plru_next;
   assign lookup_lines_o = lines_q[lookup_set_i];
   assign lookup_plru_o  = plru_q[lookup_set_i];
+  assign walk_lines_o   = lines_q[walk_set_i];
 
 `ifndef SYNTHESIS
   row_write_or_read_a :
