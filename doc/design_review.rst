@@ -142,7 +142,8 @@ Findings of the first review
        the fill then returns memory data without the dirty bytes.
      - high
      - The walk revisits a way with an active MSHR after its fill and targets.
-     - open: needs the walk engine
+     - ``walk_dr17`` and ``walk_race`` (bank unit). Top-level test with
+       invalidate-all open: needs the maintenance command
    * - DR18
      - Y wg-releases F, X reads F with a relaxed atomic and issues an acquire
        fence, and nothing drains Y.
@@ -186,7 +187,9 @@ rather than by reading.
      - Every system-scope atomic, relaxed ones included, writes back a dirty
        copy, reads its line from memory and writes its result through before
        it answers. It needs no all-bank walk.
-     - open: needs system scope
+     - ``sys_atomic`` (bank unit), ``system_writeback`` (top). The L1 does
+       not yet send the all-bank fences around system release and acquire
+       atomics
    * - DR21
      - W1 on CU Y sends an agent release add after its drain, while W2 on Y
        stores d and sends a wg release add first. W1's add clears Y's pending
@@ -204,7 +207,9 @@ rather than by reading.
      - A no-install MSHR drops only the clean fill bytes and keeps the results
        of its queued writes and atomics as a partial dirty line, which the
        walk writes back when it revisits the way.
-     - open: needs the walk engine
+     - ``walk_dr17`` (bank unit). The bank meets the rule by waiting: the walk
+       skips a way with an active MSHR and, after the fill and targets, writes
+       back the bytes the targets changed and drops the line
    * - DR23
      - A counter used only by CU X with wg acq_rel adds allocates with every
        CU in its writer mask, so every later acquire of X flushes its own L1.

@@ -196,3 +196,34 @@ line-address bits, so two lines 1 GiB apart may hold a read longer than needed
 but never out of order. A drain completes one cycle after the last B it needs,
 and a write-back handed over in the same cycle as the drain request is
 covered.
+
+Walk engine and system scope
+----------------------------
+
+Each bank has a walk engine for flushes (write back every dirty line and
+keep it clean) and invalidations (write back dirty lines and drop every
+line). Walk visits enter the T stage below fill beats and replays and above
+the crossbar heads, so traffic keeps flowing during a walk. A way whose line
+has an active MSHR is skipped, and the walk stays on that set until the fill
+and its targets are done. The walk then writes back the bytes that the
+targets changed before it drops the line, so a write that was acknowledged
+when it joined the list is never lost. A visit that D refuses (the way became
+busy, or the write-back queue is full) goes back on the list. A partial line
+holds only dirty bytes, so a flush writes it back and drops it.
+
+After its last visit the engine waits until every write-back of the bank has
+reached the memory port, pulses ``mem_drain_req_o`` and waits for
+``mem_drain_done_i``. Only then does the request that started the walk get its
+response. A walk costs about three cycles per set plus one per visited way,
+so at least about 200 cycles.
+
+A fence of system scope (not relaxed) starts a flush walk at every bank when
+it releases and an invalidate walk when it acquires. The L1 sends it to every
+bank and waits for every answer. A fence or system atomic that arrives while
+a walk runs is retried at its crosspoint head.
+
+A system-scope atomic of any order always reads its line from memory. On a
+hit it writes the dirty copy back first and refetches into the same way. It
+performs the operation, writes the line through and waits for the memory
+port's drain before it answers, so memory holds the result when the response
+leaves. It is retried while an MSHR for its line is active.
