@@ -534,6 +534,7 @@ module tb_l1;
   int     flush_dones = 0;
 
   // Traffic counters
+  longint write_flit_lines[$];
   int     reads_sent[longint];
   int     acquires_at_bank = 0;
   int     acquires_max = 0;
@@ -582,6 +583,7 @@ module tb_l1;
       if (xreq_lane == RZ_LANE_NORMAL) line_normal[line] = line_normal.exists(line) ? line_normal[line] + 1 : 1;
       else line_reserved[line] = line_reserved.exists(line) ? line_reserved[line] + 1 : 1;
     end
+    if (xreq.kind == RZ_XREQ_WRITE) write_flit_lines.push_back(line);
     if (xreq.kind == RZ_XREQ_WRITE && xreq.drain) begin
       drain_write_lines.push_back(line);
       drain_write_lanes.push_back(xreq_lane);
@@ -595,7 +597,13 @@ module tb_l1;
       end else begin
         drain_lines_reserved++;
       end
-      line_nondrain_since_drain[line] = 0;
+      // The L1 picks the lane when it queues the line, and a same-line
+      // request outstanding then may have finished before the line leaves.
+      // So a drain line resets the exemption only once no other normal-lane
+      // flit of its line is outstanding.
+      if (!(line_normal.exists(line) && line_normal[line] > ((xreq_lane == RZ_LANE_NORMAL) ? 1 : 0))) begin
+        line_nondrain_since_drain[line] = 0;
+      end
     end else if (xreq_lane == RZ_LANE_NORMAL && line_is_counted(xreq.kind)) begin
       line_nondrain_since_drain[line] = 1;
     end
@@ -889,10 +897,12 @@ module tb_l1;
       for (int bank = 0; bank < NumBanks; bank++) begin
         while (normal_return[bank].size() != 0 && normal_return[bank][0] <= cycle) void'(normal_return[bank].pop_front());
         while (reserved_return[bank].size() != 0 && reserved_return[bank][0] <= cycle) void'(reserved_return[bank].pop_front());
+        // A credit bit never drops without a flit taking it, as in the
+        // crossbar, but a returned credit may show up late.
         next_credit_normal[bank] = (normal_buffer[bank].size() + normal_return[bank].size() < NormalDepth) &&
-            ($urandom_range(99, 0) >= credit_stall_pct);
+            (credit_normal[bank] || ($urandom_range(99, 0) >= credit_stall_pct));
         next_credit_reserved[bank] = (reserved_buffer[bank].size() + reserved_return[bank].size() < 1) &&
-            ($urandom_range(99, 0) >= credit_stall_pct);
+            (credit_reserved[bank] || ($urandom_range(99, 0) >= credit_stall_pct));
       end
       if (driving < 0 && pending.size() != 0) begin
         int pick;
@@ -1012,7 +1022,10 @@ module tb_l1;
     l1_share = (first_read_sent - ops[index].issue_time) + (ops[index].answer_time - 1 - first_read_answered);
     $display("INFO latency: request taken %0d, flit %0d, response in %0d, CU answer %0d, L1 share %0d cycles",
              ops[index].issue_time, first_read_sent, first_read_answered, ops[index].answer_time, l1_share);
-    expect_true(l1_share <= 4, $sformatf("L1 share of a miss is %0d cycles", l1_share));
+    // Five of the 20 cycles of an L1 miss that hits in the L2 belong to the
+    // L1: stage 0, stage 1 and the bank pick ahead of the flit register, then
+    // stages 1 and 2 for the response.
+    expect_true(l1_share <= 5, $sformatf("L1 share of a miss is %0d cycles", l1_share));
   endtask
 
   task automatic test_hits_under_misses();
@@ -1266,6 +1279,58 @@ module tb_l1;
     expect_true(flush_dones == 1, "flush did not finish");
   endtask
 
+  // Full WCB with the high-water mark at 16 or above and no age limit
+  int late_store;
+
+  task automatic wcb_full_round(input logic [4:0] high_water, input int tag);
+    int     stores[16];
+    int     late;
+    longint lines[17];
+    longint deadline;
+    cfg_high_water = high_water;
+    cfg_age_limit = 16'd0;
+    write_flit_lines.delete();
+    for (int i = 0; i < 17; i++) lines[i] = make_line(2 + i, tag);
+    for (int i = 0; i < 16; i++) begin
+      issue(plain_req(RZ_OP_STORE, lines[i], 64'hff << (8 * (i % 8))), i % NumWaves, stores[i]);
+      wait_op(stores[i]);
+    end
+    wait_cycles(300);
+    expect_true(write_flit_lines.size() == 0,
+                $sformatf("high-water %0d, age limit 0: %0d lines left a WCB that is not over its mark",
+                          high_water, write_flit_lines.size()));
+
+    // The seventeenth line needs an entry
+    late = ops.size();
+    fork
+      issue(plain_req(RZ_OP_STORE, lines[16], '1), 0, late_store);
+    join_none
+    deadline = cycle + 400;
+    while (cycle < deadline && !(ops.size() > late && ops[late].done)) @(posedge clk);
+    if (!(ops.size() > late && ops[late].done)) begin
+      fail($sformatf("watchdog: store to a full WCB (high-water %0d) not answered in 400 cycles", high_water));
+      return;
+    end
+    expect_true(write_flit_lines.size() == 1, $sformatf("full WCB drained %0d lines for one store",
+                                                        write_flit_lines.size()));
+    if (write_flit_lines.size() != 0) begin
+      expect_true(write_flit_lines[0] == lines[0], "full WCB did not drain its oldest line");
+    end
+
+    // Flush the rest and check memory
+    flush_out = 1;
+    flush_time = cycle;
+    force_flush = 1;
+    while (flush_out) @(posedge clk);
+    expect_true(write_flit_lines.size() == 17, $sformatf("flush after the full WCB sent %0d of 17 lines",
+                                                         write_flit_lines.size()));
+  endtask
+
+  task automatic test_wcb_full();
+    wcb_full_round(5'd16, 20);
+    wcb_full_round(5'd31, 30);
+  endtask
+
   task automatic test_random(int seed);
     credit_stall_pct = 30;
     bank_stall_pct = 20;
@@ -1343,6 +1408,7 @@ module tb_l1;
           "sync_slots":       test_sync_slots();
           "flash_fill":       test_flash_fill();
           "flush":            test_flush();
+          "wcb_full":         test_wcb_full();
           "random":           test_random(seed);
           default: fail($sformatf("unknown test %s", test_name));
         endcase

@@ -3,7 +3,8 @@
 // snapshot lines that may take the reserved lane. Each cycle one bank with a
 // credit for its head is picked round-robin, so a bank without credits never
 // holds up the others. A drain line takes the normal lane only when nothing
-// but drain traffic is outstanding on the normal lane to its bank.
+// but drain traffic is outstanding on the normal lane to its bank. The
+// picked flit leaves from a register in the next cycle.
 module rz_l1_issue
   import rz_pkg::*;
   import rz_l1_pkg::*;
@@ -101,6 +102,26 @@ module rz_l1_issue
     );
   end
 
+  // Credits
+  // The flit in the output register has not reached the crossbar's credit
+  // counter yet, so its lane is treated as spent for this cycle. The credit
+  // bit shows the count before that flit, and it may be the last credit.
+  logic                out_valid_q;
+  xreq_t               out_flit_q;
+  logic [BankW-1:0]    out_bank_q;
+  rz_lane_e            out_lane_q;
+  logic [NumBanks-1:0] in_flight;
+  logic [NumBanks-1:0] credit_normal;
+  logic [NumBanks-1:0] credit_reserved;
+
+  always_comb begin
+    in_flight = '0;
+    if (out_valid_q) in_flight[out_bank_q] = 1'b1;
+  end
+
+  assign credit_normal = xreq_credit_normal_i & ~((out_lane_q == RZ_LANE_NORMAL) ? in_flight : '0);
+  assign credit_reserved = xreq_credit_reserved_i & ~((out_lane_q == RZ_LANE_RESERVED) ? in_flight : '0);
+
   // Per-bank candidates
   logic [NumBanks-1:0] head_write;
   logic [NumBanks-1:0] head_blocked;
@@ -115,13 +136,13 @@ module rz_l1_issue
       head_write[bank] = normal_head[bank].write_valid && !write_done_q[bank];
       head_blocked[bank] = head_write[bank] ? wcb_hazard_i[normal_head[bank].wcb_idx] :
           miss_hazard_i[normal_head[bank].miss_idx];
-      send_done[bank] = xreq_credit_reserved_i[bank] && done_pending_i[bank];
-      send_drain_reserved[bank] = xreq_credit_reserved_i[bank] && !done_pending_i[bank] &&
+      send_done[bank] = credit_reserved[bank] && done_pending_i[bank];
+      send_drain_reserved[bank] = credit_reserved[bank] && !done_pending_i[bank] &&
           drain_valid[bank];
       send_normal[bank] = !send_done[bank] && !send_drain_reserved[bank] &&
-          xreq_credit_normal_i[bank] && normal_valid[bank] && !head_blocked[bank];
+          credit_normal[bank] && normal_valid[bank] && !head_blocked[bank];
       send_drain_normal[bank] = !send_done[bank] && !send_drain_reserved[bank] &&
-          xreq_credit_normal_i[bank] && !normal_valid[bank] && !busy_i[bank] && drain_valid[bank];
+          credit_normal[bank] && !normal_valid[bank] && !busy_i[bank] && drain_valid[bank];
       bank_request[bank] = send_done[bank] || send_drain_reserved[bank] || send_normal[bank] ||
           send_drain_normal[bank];
     end
@@ -157,46 +178,66 @@ module rz_l1_issue
       drain_head[winner] : normal_head[winner].wcb_idx;
   assign word_mask = miss_entry_i[normal_head[winner].miss_idx].size64 ? 8'hff : 8'h0f;
 
+  xreq_t flit;
+
   always_comb begin
-    xreq_o = '0;
+    flit = '0;
     if (send_done[winner]) begin
-      xreq_o.kind = RZ_XREQ_DRAIN_DONE;
+      flit.kind = RZ_XREQ_DRAIN_DONE;
     end else if (win_write) begin
-      xreq_o.kind = RZ_XREQ_WRITE;
-      xreq_o.id = TxnIdW'(win_wcb);
-      xreq_o.addr = {wcb_line_i[win_wcb], OffsetW'(0)};
-      xreq_o.mask = wcb_mask_i[win_wcb];
-      xreq_o.data = wcb_data_i[win_wcb];
-      xreq_o.drain = wcb_drain_i[win_wcb];
+      flit.kind = RZ_XREQ_WRITE;
+      flit.id = TxnIdW'(win_wcb);
+      flit.addr = {wcb_line_i[win_wcb], OffsetW'(0)};
+      flit.mask = wcb_mask_i[win_wcb];
+      flit.data = wcb_data_i[win_wcb];
+      flit.drain = wcb_drain_i[win_wcb];
     end else begin
-      xreq_o.id = TxnIdW'(normal_head[winner].miss_idx);
-      xreq_o.order = miss_entry_i[normal_head[winner].miss_idx].order;
-      xreq_o.scope = miss_entry_i[normal_head[winner].miss_idx].scope;
+      flit.id = TxnIdW'(normal_head[winner].miss_idx);
+      flit.order = miss_entry_i[normal_head[winner].miss_idx].order;
+      flit.scope = miss_entry_i[normal_head[winner].miss_idx].scope;
       unique case (miss_entry_i[normal_head[winner].miss_idx].kind)
         MISS_ATOMIC: begin
-          xreq_o.kind = RZ_XREQ_ATOMIC;
-          xreq_o.addr = miss_entry_i[normal_head[winner].miss_idx].addr;
-          xreq_o.mask = LineBytes'(word_mask) << miss_entry_i[normal_head[winner].miss_idx].addr[OffsetW-1:0];
-          xreq_o.data[WordW-1:0] = miss_entry_i[normal_head[winner].miss_idx].operand;
-          xreq_o.data[2*WordW-1:WordW] = miss_entry_i[normal_head[winner].miss_idx].compare;
-          xreq_o.amo = miss_entry_i[normal_head[winner].miss_idx].amo;
-          xreq_o.size64 = miss_entry_i[normal_head[winner].miss_idx].size64;
+          flit.kind = RZ_XREQ_ATOMIC;
+          flit.addr = miss_entry_i[normal_head[winner].miss_idx].addr;
+          flit.mask = LineBytes'(word_mask) << miss_entry_i[normal_head[winner].miss_idx].addr[OffsetW-1:0];
+          flit.data[WordW-1:0] = miss_entry_i[normal_head[winner].miss_idx].operand;
+          flit.data[2*WordW-1:WordW] = miss_entry_i[normal_head[winner].miss_idx].compare;
+          flit.amo = miss_entry_i[normal_head[winner].miss_idx].amo;
+          flit.size64 = miss_entry_i[normal_head[winner].miss_idx].size64;
         end
         MISS_FENCE: begin
-          xreq_o.kind = RZ_XREQ_FENCE;
+          flit.kind = RZ_XREQ_FENCE;
         end
         default: begin
-          xreq_o.kind = RZ_XREQ_READ;
-          xreq_o.addr = {miss_entry_i[normal_head[winner].miss_idx].addr[AddrW-1:OffsetW], OffsetW'(0)};
-          xreq_o.mask = '1;
+          flit.kind = RZ_XREQ_READ;
+          flit.addr = {miss_entry_i[normal_head[winner].miss_idx].addr[AddrW-1:OffsetW], OffsetW'(0)};
+          flit.mask = '1;
         end
       endcase
     end
   end
 
-  assign xreq_valid_o = winner_valid;
-  assign xreq_bank_o = winner;
-  assign xreq_lane_o = win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+  // Output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_flit_q  <= '0;
+      out_bank_q  <= '0;
+      out_lane_q  <= RZ_LANE_NORMAL;
+    end else begin
+      out_valid_q <= winner_valid;
+      if (winner_valid) begin
+        out_flit_q <= flit;
+        out_bank_q <= winner;
+        out_lane_q <= win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+      end
+    end
+  end
+
+  assign xreq_valid_o = out_valid_q;
+  assign xreq_o = out_flit_q;
+  assign xreq_bank_o = out_bank_q;
+  assign xreq_lane_o = out_lane_q;
 
   // Send events and pops
   assign wcb_send_o = winner_valid && win_write;
@@ -228,6 +269,10 @@ module rz_l1_issue
   end
 
 `ifndef SYNTHESIS
+  pick_not_in_flight_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      winner_valid && out_valid_q |-> (winner != out_bank_q) ||
+      ((win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL) != out_lane_q));
   credit_normal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       xreq_valid_o && (xreq_lane_o == RZ_LANE_NORMAL) |-> xreq_credit_normal_i[xreq_bank_o]);

@@ -59,6 +59,34 @@ package rz_l1_pkg;
     OP_RESPOND = 3'd6
   } l1_op_e;
 
+  // Stage-1 operation, the line data travels beside it
+  typedef struct packed {
+    l1_op_e              op;
+    logic [AddrW-1:0]    addr;
+    logic [LineBytes-1:0] mask;
+    rz_amo_e             amo;
+    logic                size64;
+    logic [WordW-1:0]    operand;
+    logic [WordW-1:0]    compare;
+    rz_order_e           order;
+    rz_scope_e           scope;
+    logic [TagW-1:0]     tag;
+    logic [WayW-1:0]     way;
+    logic                err;
+    logic                flash;
+    logic                from_fill;
+    logic                word;
+    logic [MissIdxW-1:0] miss;
+  } stage_t;
+
+  function automatic logic has_acquire(rz_order_e order);
+    return (order == RZ_ORD_ACQUIRE) || (order == RZ_ORD_ACQ_REL);
+  endfunction
+
+  function automatic logic has_release(rz_order_e order);
+    return (order == RZ_ORD_RELEASE) || (order == RZ_ORD_ACQ_REL);
+  endfunction
+
   // Static part of a miss entry, written once at allocation
   typedef struct packed {
     miss_kind_e       kind;

@@ -39,6 +39,7 @@ module rz_l1_wcb
     // Entry to drain next
     input  logic [4:0]              cfg_high_water_i,
     input  logic [15:0]             cfg_age_limit_i,
+    input  logic                    store_wait_i,
     output logic                    pick_valid_o,
     output logic [WcbIdxW-1:0]      pick_idx_o,
 
@@ -83,6 +84,7 @@ module rz_l1_wcb
   logic [WcbEntries-1:0] drain_line_q;
   logic [WcbEntries-1:0] hazard_q;
   logic [WcbIdxW-1:0]   hazard_idx_q  [WcbEntries];
+  logic [WcbEntries-1:0] older_q      [WcbEntries];
 
   function automatic logic [BankW-1:0] slot_bank_of(logic [BankW-1:0] low_bits);
     return (NumBanks > 1) ? low_bits : '0;
@@ -117,7 +119,7 @@ module rz_l1_wcb
       side_open_vec[i] = open_vec[i] && (line_q[i] == side_line_i);
       side_reserved_vec[i] = is_reserved(state_q[i]) && (line_q[i] == side_line_i);
       side_normal_vec[i] = is_normal(state_q[i]) && (line_q[i] == side_line_i);
-      aged_vec[i] = open_vec[i] && (age_q[i] > cfg_age_limit_i);
+      aged_vec[i] = open_vec[i] && (cfg_age_limit_i != '0) && (age_q[i] > cfg_age_limit_i);
     end
   end
 
@@ -142,28 +144,36 @@ module rz_l1_wcb
   assign side_normal_hit_o = (side_normal_vec != '0);
 
   // Drain pick: snapshot lines first, then lines past the age limit, then
-  // any open line while the buffer is above the high-water mark
+  // the oldest open line while the buffer is above the high-water mark
   logic [WcbIdxW:0]      open_count;
   logic [WcbEntries-1:0] snap_open_vec;
+  logic [WcbEntries-1:0] oldest_vec;
   logic                  over_high_water;
+  logic                  full_stall;
 
   always_comb begin
     open_count = '0;
     for (int unsigned i = 0; i < WcbEntries; i++) begin
       open_count = open_count + (WcbIdxW + 1)'(open_vec[i]);
+      oldest_vec[i] = open_vec[i] && ((open_vec & older_q[i]) == '0);
     end
   end
 
+  // A high-water mark of 16 or more never trips, so a store that finds every
+  // entry open would wait for ever without the age drain. We drain the
+  // oldest line for it, but only while nothing else is already on its way
+  // to free an entry.
   assign snap_open_vec = snap_q & open_vec;
   assign over_high_water = (5'(open_count) > cfg_high_water_i);
+  assign full_stall = store_wait_i && (open_vec == '1);
 
   always_comb begin
     pick_valid_o = 1'b1;
     if (snap_open_vec != '0) pick_idx_o = first_index(snap_open_vec);
     else if (aged_vec != '0) pick_idx_o = first_index(aged_vec);
     else begin
-      pick_idx_o = first_index(open_vec);
-      pick_valid_o = over_high_water && (open_vec != '0);
+      pick_idx_o = first_index(oldest_vec);
+      pick_valid_o = (over_high_water || full_stall) && (open_vec != '0);
     end
   end
 
@@ -183,6 +193,7 @@ module rz_l1_wcb
         mask_q[i]       <= '0;
         age_q[i]        <= '0;
         hazard_idx_q[i] <= '0;
+        older_q[i]      <= '0;
       end
       snap_q       <= '0;
       drain_line_q <= '0;
@@ -204,6 +215,8 @@ module rz_l1_wcb
           mask_q[store_idx]  <= store_mask_i;
           age_q[store_idx]   <= '0;
           hazard_q[store_idx] <= 1'b0;
+          older_q[store_idx] <= open_vec;
+          for (int unsigned i = 0; i < WcbEntries; i++) older_q[i][store_idx] <= 1'b0;
         end
       end
 
@@ -291,6 +304,10 @@ module rz_l1_wcb
   ack_sent_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ack_i |-> (state_q[ack_idx_i] == WCB_SENT_N) || (state_q[ack_idx_i] == WCB_SENT_R));
+  oldest_unique_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(oldest_vec));
+  oldest_exists_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (open_vec != '0) |-> (oldest_vec != '0));
   one_reserved_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(side_reserved_vec));
 `endif

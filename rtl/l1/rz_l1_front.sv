@@ -1,0 +1,251 @@
+// L1 pipeline front end: stage 0 and the stage-1 registers
+// Each cycle we pick one operation for the pipeline: a waiter replay of the
+// fill being installed, a read or atomic response, a finished miss entry,
+// or the CU request. The pick reads the tags for stage 1. A store holds the
+// data RAM in stage 2, so the slot behind it stays empty.
+module rz_l1_front
+  import rz_pkg::*;
+  import rz_l1_pkg::*;
+#(
+    parameter type cu_req_t = rz_cu_req_t
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+
+    // CU requests
+    input  logic                   cu_req_valid_i,
+    output logic                   cu_req_ready_o,
+    input  cu_req_t                cu_req_i,
+    output logic                   store_wait_o,
+
+    // Read and atomic responses from the network
+    input  logic                   rsp_data_i,
+    input  logic                   rsp_atomic_i,
+    input  logic [MissIdxW-1:0]    rsp_miss_idx_i,
+    input  logic                   rsp_err_i,
+    input  logic                   rsp_inval_i,
+    input  logic [LineW-1:0]       rsp_line_i,
+
+    // Fill buffer
+    input  logic                   fill_valid_i,
+    input  fill_rec_t              fill_head_i,
+    output logic                   fill_push_o,
+    output logic                   fill_pop_o,
+
+    // Miss table and WCB
+    input  miss_entry_t            miss_entry_i      [MissEntries],
+    input  logic [MissEntries-1:0] miss_err_i,
+    input  logic [MissCountW-1:0]  miss_free_count_i,
+    input  logic                   wcb_free_i,
+    input  logic                   replay_found_i,
+    input  logic [TagW-1:0]        replay_tag_i,
+    output logic                   replay_take_o,
+    output logic [MissIdxW-1:0]    replay_idx_o,
+    output logic                   fill_done_o,
+    input  logic                   done_valid_i,
+    input  logic [MissIdxW-1:0]    done_idx_i,
+    output logic                   retire_o,
+    output logic [MissIdxW-1:0]    retire_idx_o,
+
+    // Tag port
+    input  logic [WayW-1:0]        victim_way_i,
+    output logic                   tag_read_o,
+    output logic                   tag_write_o,
+    output logic [SetW-1:0]        tag_set_o,
+    output logic [L1TagW-1:0]      tag_wdata_o,
+
+    // Stage 1
+    output logic                   s1_valid_o,
+    output stage_t                 s1_o,
+    output logic [LineW-1:0]       s1_data_o
+);
+
+  logic   running_q;
+  logic   s1_valid_q;
+  stage_t s1_q;
+  logic   store_wait_q;
+
+  // Fill engine: the fill being replayed to its waiters
+  logic                current_valid_q;
+  logic [MissIdxW-1:0] current_idx_q;
+  logic [SetW-1:0]     current_set_q;
+  logic [WayW-1:0]     current_way_q;
+  logic                current_err_q;
+
+  // Slot pick
+  // Fill work goes first, then finished entries, then the CU. The CU slot
+  // depends on flops only, to keep the network response off the path to
+  // cu_req_ready_o. A response that meets a CU request goes to the fill
+  // buffer, and otherwise it takes the free slot at once.
+  logic      s1_is_store;
+  logic      engine_replay;
+  logic      engine_finish;
+  logic      bypass_item;
+  logic      select_replay;
+  logic      select_item;
+  logic      select_done;
+  logic      cu_slot;
+  logic      cu_fire;
+  fill_rec_t item;
+  line_t     item_line;
+  logic      item_install;
+
+  assign s1_is_store = s1_valid_q && (s1_q.op == OP_STORE);
+  assign engine_replay = current_valid_q && replay_found_i;
+  assign engine_finish = current_valid_q && !replay_found_i;
+  assign select_replay = !s1_is_store && engine_replay;
+  assign select_done = !s1_is_store && !engine_replay && !fill_valid_i && done_valid_i;
+  assign cu_slot = !s1_is_store && !engine_replay && !fill_valid_i && !done_valid_i;
+  assign bypass_item = cu_slot && !cu_fire && rsp_data_i;
+  assign select_item = (!s1_is_store && !engine_replay && fill_valid_i) || bypass_item;
+
+  always_comb begin
+    if (fill_valid_i) begin
+      item = fill_head_i;
+    end else begin
+      item.atomic = rsp_atomic_i;
+      item.miss_idx = rsp_miss_idx_i;
+      item.err = rsp_err_i;
+      item.inval = rsp_inval_i;
+    end
+  end
+
+  assign item_line = miss_entry_i[item.miss_idx].addr[AddrW-1:OffsetW];
+  assign item_install = select_item && !item.atomic;
+
+  // CU admission
+  logic s1_may_alloc;
+  logic miss_room;
+  logic cu_room;
+
+  assign s1_may_alloc = s1_valid_q && ((s1_q.op == OP_LOAD) || (s1_q.op == OP_ATOMIC) ||
+      ((s1_q.op == OP_FENCE) && (s1_q.order != RZ_ORD_RELAXED)));
+  assign miss_room = (miss_free_count_i > MissCountW'(s1_may_alloc));
+
+  always_comb begin
+    unique case (cu_req_i.op)
+      RZ_OP_STORE: cu_room = wcb_free_i;
+      RZ_OP_FENCE: cu_room = (cu_req_i.order == RZ_ORD_RELAXED) || miss_room;
+      default:     cu_room = miss_room;
+    endcase
+  end
+
+  assign cu_req_ready_o = running_q && cu_slot && cu_room;
+  assign cu_fire = cu_req_valid_i && cu_req_ready_o;
+
+  // Tag port
+  // An atomic response looks its line up again, because a fill fetched
+  // before the atomic was performed may have been installed meanwhile.
+  assign tag_read_o = (cu_fire && (cu_req_i.op != RZ_OP_FENCE)) || (select_item && item.atomic);
+  assign tag_write_o = item_install && !item.err;
+  assign tag_set_o = select_item ? item_line[SetW-1:0] : cu_req_i.addr[OffsetW+:SetW];
+  assign tag_wdata_o = item_line[LineAddrW-1:SetW];
+
+  // Fill buffer and miss table events
+  assign fill_push_o = rsp_data_i && !bypass_item;
+  assign fill_pop_o = select_item && fill_valid_i;
+  assign replay_take_o = select_replay;
+  assign replay_idx_o = current_idx_q;
+  assign fill_done_o = engine_finish;
+  assign retire_o = (select_item && item.atomic) || select_done;
+  assign retire_idx_o = select_done ? done_idx_i : item.miss_idx;
+
+  // Stage-1 registers and the fill engine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q       <= 1'b0;
+      store_wait_q    <= 1'b0;
+      s1_valid_q      <= 1'b0;
+      s1_q            <= '0;
+      current_valid_q <= 1'b0;
+      current_idx_q   <= '0;
+      current_set_q   <= '0;
+      current_way_q   <= '0;
+      current_err_q   <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+      store_wait_q <= cu_req_valid_i && (cu_req_i.op == RZ_OP_STORE) && !wcb_free_i;
+      s1_valid_q <= cu_fire || select_replay || select_item || select_done;
+      s1_q.err <= 1'b0;
+      s1_q.flash <= 1'b0;
+      s1_q.from_fill <= 1'b0;
+      s1_q.word <= 1'b0;
+
+      if (cu_fire) begin
+        unique case (cu_req_i.op)
+          RZ_OP_LOAD:   s1_q.op <= OP_LOAD;
+          RZ_OP_STORE:  s1_q.op <= OP_STORE;
+          RZ_OP_ATOMIC: s1_q.op <= OP_ATOMIC;
+          default:      s1_q.op <= OP_FENCE;
+        endcase
+        s1_q.addr    <= cu_req_i.addr;
+        s1_q.mask    <= cu_req_i.mask;
+        s1_q.amo     <= cu_req_i.amo;
+        s1_q.size64  <= cu_req_i.size64;
+        s1_q.operand <= cu_req_i.operand;
+        s1_q.compare <= cu_req_i.compare;
+        s1_q.order   <= cu_req_i.order;
+        s1_q.scope   <= cu_req_i.scope;
+        s1_q.tag     <= cu_req_i.tag;
+      end else if (select_replay) begin
+        s1_q.op   <= OP_REPLAY;
+        s1_q.addr <= AddrW'({current_set_q, OffsetW'(0)});
+        s1_q.way  <= current_way_q;
+        s1_q.tag  <= replay_tag_i;
+        s1_q.err  <= current_err_q;
+      end else if (select_item) begin
+        s1_q.op        <= item.atomic ? OP_RESPOND : OP_INSTALL;
+        s1_q.addr      <= {item_line, OffsetW'(0)};
+        s1_q.way       <= victim_way_i;
+        s1_q.tag       <= miss_entry_i[item.miss_idx].tag;
+        s1_q.err       <= item.err;
+        s1_q.flash     <= item.atomic && has_acquire(miss_entry_i[item.miss_idx].order) &&
+            (item.inval || (miss_entry_i[item.miss_idx].scope != RZ_SCOPE_WG));
+        s1_q.from_fill <= fill_valid_i;
+        s1_q.word      <= item.atomic;
+        s1_q.miss      <= item.miss_idx;
+      end else if (select_done) begin
+        s1_q.op    <= OP_RESPOND;
+        s1_q.tag   <= miss_entry_i[done_idx_i].tag;
+        s1_q.err   <= miss_err_i[done_idx_i];
+        s1_q.flash <= has_acquire(miss_entry_i[done_idx_i].order);
+      end
+
+      if (item_install) begin
+        current_valid_q <= 1'b1;
+        current_idx_q   <= item.miss_idx;
+        current_set_q   <= item_line[SetW-1:0];
+        current_way_q   <= victim_way_i;
+        current_err_q   <= item.err;
+      end else if (engine_finish) begin
+        current_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Line data: store data, a bypassed response, or zero
+  logic [LineW-1:0] s1_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (cu_fire) s1_data_q <= cu_req_i.data;
+    else if (select_item) s1_data_q <= rsp_line_i;
+    else if (select_done) s1_data_q <= '0;
+  end
+
+  assign s1_valid_o = s1_valid_q;
+  assign s1_o = s1_q;
+  assign s1_data_o = s1_data_q;
+  assign store_wait_o = store_wait_q;
+
+`ifndef SYNTHESIS
+  one_select_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({cu_fire, select_replay, select_item, select_done}));
+  cu_request_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cu_req_valid_i && !cu_req_ready_o |=> cu_req_valid_i);
+  ready_low_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !cu_req_ready_o);
+`endif
+
+endmodule

@@ -1,0 +1,253 @@
+// L1 miss allocation, acquire and release sequencing, and bank queueing
+// In stage 1 a load miss, atomic or fence takes a miss entry. Agent and
+// system releases wait there for a drain, and acquire-type accesses wait for
+// a sync slot. Anything else goes to its bank queue at once, behind the open
+// WCB line of the same address. When stage 1 queues nothing, the cycle goes
+// to a waiting entry or to a WCB line that must drain.
+module rz_l1_sequencer
+  import rz_pkg::*;
+  import rz_l1_pkg::*;
+#(
+    parameter int unsigned NumBanks = 8,
+    localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+
+    // Stage 1
+    input  logic                   s1_valid_i,
+    // Stage 1 travels as one struct, and each unit reads its own fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stage_t                 s1_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   array_hit_i,
+
+    // Miss table
+    input  miss_entry_t            miss_entry_i          [MissEntries],
+    input  logic                   miss_joinable_i,
+    input  logic                   waiter_free_i,
+    input  logic [MissIdxW-1:0]    miss_alloc_idx_i,
+    input  logic                   miss_slot_free_i,
+    input  logic                   miss_pick_valid_i,
+    input  logic [MissIdxW-1:0]    miss_pick_idx_i,
+    input  logic                   miss_side_normal_hit_i,
+    output logic                   alloc_o,
+    output miss_entry_t            alloc_entry_o,
+    output logic                   alloc_out_o,
+    output logic                   alloc_no_install_o,
+    output logic                   join_o,
+    output logic                   pick_take_o,
+    output logic                   pick_done_o,
+    output logic                   miss_hazard_set_o,
+    output logic [MissIdxW-1:0]    miss_hazard_idx_o,
+
+    // WCB
+    input  logic                   wcb_s1_open_hit_i,
+    input  logic [WcbIdxW-1:0]     wcb_s1_open_idx_i,
+    input  logic                   wcb_s1_reserved_hit_i,
+    input  logic [WcbIdxW-1:0]     wcb_s1_reserved_idx_i,
+    input  logic                   wcb_side_open_hit_i,
+    input  logic [WcbIdxW-1:0]     wcb_side_open_idx_i,
+    input  logic                   wcb_side_reserved_hit_i,
+    input  logic [WcbIdxW-1:0]     wcb_side_reserved_idx_i,
+    input  logic                   wcb_side_normal_hit_i,
+    input  logic                   wcb_pick_valid_i,
+    input  logic [WcbIdxW-1:0]     wcb_pick_idx_i,
+    input  line_t                  wcb_line_i            [WcbEntries],
+    input  logic [WcbEntries-1:0]  wcb_snap_i,
+    output line_t                  side_line_o,
+    output logic                   wcb_close_o,
+    output logic [WcbIdxW-1:0]     wcb_close_idx_o,
+    output logic                   wcb_close_reserved_o,
+    output logic                   wcb_close_drain_o,
+    output logic                   hazard_live_o,
+    output logic [WcbIdxW-1:0]     hazard_idx_o,
+
+    // Write acknowledgment this cycle
+    input  logic                   ack_i,
+    input  logic [WcbIdxW-1:0]     ack_idx_i,
+
+    // Bank queues
+    output logic [NumBanks-1:0]    normal_push_o,
+    output issue_desc_t            normal_desc_o,
+    output logic                   drain_push_o,
+    output logic [BankW-1:0]       drain_bank_o
+);
+
+  function automatic logic [BankW-1:0] line_bank(logic [BankW-1:0] low_bits);
+    return (NumBanks > 1) ? low_bits : '0;
+  endfunction
+
+  // Stage-1 decode
+  line_t s1_line;
+  logic  s1_load;
+  logic  s1_atomic;
+  logic  s1_fence;
+  logic  s1_load_miss;
+  logic  s1_join;
+  logic  s1_load_alloc;
+  logic  s1_fence_alloc;
+
+  assign s1_line = s1_i.addr[AddrW-1:OffsetW];
+  assign s1_load = s1_valid_i && (s1_i.op == OP_LOAD);
+  assign s1_atomic = s1_valid_i && (s1_i.op == OP_ATOMIC);
+  assign s1_fence = s1_valid_i && (s1_i.op == OP_FENCE);
+  assign s1_load_miss = s1_load && !array_hit_i;
+  assign s1_join = s1_load_miss && miss_joinable_i && waiter_free_i;
+  assign s1_load_alloc = s1_load_miss && !s1_join;
+  assign s1_fence_alloc = s1_fence && (s1_i.order != RZ_ORD_RELAXED);
+
+  // New entry
+  // A fence entry has no address, and its acquire half or a system-scope
+  // release needs every bank.
+  miss_entry_t entry;
+
+  always_comb begin
+    entry = '0;
+    entry.addr = s1_i.addr;
+    entry.tag = s1_i.tag;
+    entry.amo = s1_i.amo;
+    entry.size64 = s1_i.size64;
+    entry.operand = s1_i.operand;
+    entry.compare = s1_i.compare;
+    entry.order = s1_i.order;
+    entry.scope = s1_i.scope;
+    if (s1_atomic) begin
+      entry.kind = MISS_ATOMIC;
+      entry.wait_drain = has_release(s1_i.order) && (s1_i.scope != RZ_SCOPE_WG);
+      entry.needs_slot = has_acquire(s1_i.order);
+    end else if (s1_fence) begin
+      entry.kind = MISS_FENCE;
+      entry.addr = '0;
+      entry.wait_drain = has_release(s1_i.order);
+      entry.bank_part = has_acquire(s1_i.order) ||
+          (has_release(s1_i.order) && (s1_i.scope >= RZ_SCOPE_SYSTEM));
+      entry.needs_slot = entry.bank_part;
+    end else begin
+      entry.kind = MISS_READ;
+      entry.addr = {s1_line, OffsetW'(0)};
+    end
+  end
+
+  logic s1_direct;
+  logic s1_enqueue;
+  logic s1_write_ahead;
+  logic s1_reserved_live;
+
+  assign s1_direct = !entry.wait_drain && (!entry.needs_slot || miss_slot_free_i) &&
+      (!s1_fence || entry.bank_part);
+  assign s1_enqueue = s1_load_alloc || ((s1_atomic || s1_fence_alloc) && s1_direct);
+  assign s1_write_ahead = (s1_load_alloc || (s1_atomic && s1_direct)) && wcb_s1_open_hit_i;
+
+  // A reserved-lane write acknowledged this cycle no longer blocks anything
+  assign s1_reserved_live = wcb_s1_reserved_hit_i &&
+      !(ack_i && (ack_idx_i == wcb_s1_reserved_idx_i));
+
+  assign alloc_o = s1_load_alloc || s1_atomic || s1_fence_alloc;
+  assign alloc_entry_o = entry;
+  assign alloc_out_o = s1_enqueue;
+  assign alloc_no_install_o = s1_load_alloc && miss_joinable_i;
+  assign join_o = s1_join;
+
+  // Side queueing
+  miss_kind_e  picked_kind;
+  logic        picked_banks;
+  line_t       picked_line;
+  logic        side_miss;
+  logic        side_fence_banks;
+  logic        side_atomic;
+  logic        side_wcb;
+  logic        side_wcb_reserved;
+  logic        side_reserved_live;
+  line_t       side_line;
+
+  assign picked_kind = miss_entry_i[miss_pick_idx_i].kind;
+  assign picked_banks = miss_entry_i[miss_pick_idx_i].bank_part;
+  assign picked_line = miss_entry_i[miss_pick_idx_i].addr[AddrW-1:OffsetW];
+  assign side_miss = !s1_enqueue && miss_pick_valid_i;
+  assign side_fence_banks = side_miss && (picked_kind == MISS_FENCE) && picked_banks;
+  assign side_atomic = side_miss && (picked_kind != MISS_FENCE);
+  assign side_wcb = !s1_enqueue && !miss_pick_valid_i && wcb_pick_valid_i;
+  assign side_line = miss_pick_valid_i ? picked_line : wcb_line_i[wcb_pick_idx_i];
+  assign side_wcb_reserved = wcb_snap_i[wcb_pick_idx_i] && !miss_side_normal_hit_i &&
+      !wcb_side_normal_hit_i;
+  assign side_reserved_live = wcb_side_reserved_hit_i &&
+      !(ack_i && (ack_idx_i == wcb_side_reserved_idx_i));
+
+  assign side_line_o = side_line;
+  assign pick_take_o = side_miss;
+  assign pick_done_o = side_miss && (picked_kind == MISS_FENCE) && !picked_banks;
+  assign wcb_close_drain_o = side_wcb && wcb_snap_i[wcb_pick_idx_i];
+
+  // Queue pushes, WCB closes and hazards
+  always_comb begin
+    normal_push_o = '0;
+    normal_desc_o = '0;
+    drain_push_o = 1'b0;
+    drain_bank_o = '0;
+    wcb_close_o = 1'b0;
+    wcb_close_idx_o = '0;
+    wcb_close_reserved_o = 1'b0;
+    hazard_live_o = 1'b0;
+    hazard_idx_o = '0;
+    miss_hazard_set_o = 1'b0;
+    miss_hazard_idx_o = '0;
+
+    if (s1_enqueue) begin
+      normal_desc_o.req_valid = 1'b1;
+      normal_desc_o.miss_idx = miss_alloc_idx_i;
+      if (s1_fence) begin
+        normal_push_o = '1;
+      end else begin
+        normal_push_o[line_bank(s1_line[BankW-1:0])] = 1'b1;
+        normal_desc_o.write_valid = s1_write_ahead;
+        normal_desc_o.wcb_idx = wcb_s1_open_idx_i;
+        wcb_close_o = s1_write_ahead;
+        wcb_close_idx_o = wcb_s1_open_idx_i;
+        hazard_live_o = s1_reserved_live;
+        hazard_idx_o = wcb_s1_reserved_idx_i;
+        miss_hazard_set_o = s1_reserved_live;
+        miss_hazard_idx_o = miss_alloc_idx_i;
+      end
+    end else if (side_fence_banks) begin
+      normal_push_o = '1;
+      normal_desc_o.req_valid = 1'b1;
+      normal_desc_o.miss_idx = miss_pick_idx_i;
+    end else if (side_atomic) begin
+      normal_push_o[line_bank(side_line[BankW-1:0])] = 1'b1;
+      normal_desc_o.req_valid = 1'b1;
+      normal_desc_o.miss_idx = miss_pick_idx_i;
+      normal_desc_o.write_valid = wcb_side_open_hit_i;
+      normal_desc_o.wcb_idx = wcb_side_open_idx_i;
+      wcb_close_o = wcb_side_open_hit_i;
+      wcb_close_idx_o = wcb_side_open_idx_i;
+      hazard_live_o = side_reserved_live;
+      hazard_idx_o = wcb_side_reserved_idx_i;
+      miss_hazard_set_o = side_reserved_live;
+      miss_hazard_idx_o = miss_pick_idx_i;
+    end else if (side_wcb) begin
+      wcb_close_o = 1'b1;
+      wcb_close_idx_o = wcb_pick_idx_i;
+      wcb_close_reserved_o = side_wcb_reserved;
+      if (side_wcb_reserved) begin
+        drain_push_o = 1'b1;
+        drain_bank_o = line_bank(side_line[BankW-1:0]);
+      end else begin
+        normal_push_o[line_bank(side_line[BankW-1:0])] = 1'b1;
+        normal_desc_o.write_valid = 1'b1;
+        normal_desc_o.wcb_idx = wcb_pick_idx_i;
+        hazard_live_o = side_reserved_live;
+        hazard_idx_o = wcb_side_reserved_idx_i;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  waiting_not_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_pick_valid_i |-> (picked_kind != MISS_READ));
+  write_ahead_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_write_ahead |-> !(wcb_s1_reserved_hit_i && (wcb_s1_reserved_idx_i == wcb_s1_open_idx_i)));
+`endif
+
+endmodule
