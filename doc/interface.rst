@@ -471,6 +471,8 @@ is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` give
      - [4:0] high-water mark in lines. The WCB drains while it holds more
        lines than this. Values above 16 act as 16. [31:16] age limit in
        cycles. A line older than this drains. Zero disables the age drain.
+       Whatever the settings, a store that finds all 16 lines in use drains
+       the oldest line.
    * - 0x020
      - ``ERR_STATUS``
      - RW1C, RO
