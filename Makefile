@@ -19,6 +19,7 @@ lint:
 	  echo "lint slang $$b"; \
 	  slang -q -f $(TOP_F) --top rz_scc_build -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det; \
 	done
+	@$(MAKE) --no-print-directory lint-det
 	@echo "PASS lint"
 
 elab:
@@ -39,6 +40,7 @@ elab:
 	@echo "PASS elab"
 
 -include dv/model/model.mk
+-include dv/det/det.mk
 -include dv/l1/l1.mk
 -include dv/l2/l2.mk
 -include dv/xbar/xbar.mk
@@ -50,7 +52,7 @@ elab:
 
 # Each test target comes from a fragment under dv/. A fragment that is gone
 # must fail, not shrink the suite.
-TEST_TARGETS := test-model test-xbar test-mem test-ctrl test-l1 test-l2 test-top
+TEST_TARGETS := test-model test-xbar test-mem test-ctrl test-l1 test-l2 test-det test-top
 test:
 	@rc=0; known=$$($(MAKE) -pRrq 2>/dev/null | sed -n 's/^\(test-[a-z0-9]*\):.*/\1/p' | sort -u); \
 	for t in $(TEST_TARGETS); do \

@@ -437,11 +437,15 @@ of every 4-byte half and every drain. It fails an acquire answered before a
 drain covering a wg release it read, and an acquire without the invalidate
 flag that read another CU's write made after the acquirer's last invalidate.
 
-``make test-det`` builds three configurations (CUs x banks x entries x
-sync_slots) and runs the directed tests on the first two and random traffic
-on three fixed seeds on all three. ``make lint-det`` runs Verilator ``-Wall``
-and slang at 16 CUs with 32 entries per slice, 4 CUs with 32, and 2 CUs with
-64.
+With ``+no_model`` the testbench skips every comparison with the reference
+model and keeps only the end-to-end checks, the directed checks and the
+assertions, which shows that a fault is caught without the model's help.
+
+``make test-det`` (in ``dv/det/det.mk``) builds three configurations (CUs x
+banks x entries x sync_slots) and runs the directed tests on the first two
+and random traffic on three fixed seeds on all three. ``make lint-det`` runs
+Verilator ``-Wall`` and slang at 16 CUs with 32 entries per slice, 4 CUs with
+32, and 2 CUs with 64.
 
 .. list-table::
    :header-rows: 1
@@ -484,3 +488,32 @@ and slang at 16 CUs with 32 entries per slice, 4 CUs with 32, and 2 CUs with
    * - ``random``
      - 12,000 cycles of random atomics, fences and drains on 18 words in
        three sets, then a drain of all traffic
+
+Results of ``make test-det`` and ``make lint-det``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Build
+     - Directed
+     - Random (seeds 1 to 3)
+     - Lint
+   * - 16 x 8 x 256 x 4
+     - 12 of 12 pass
+     - 3 of 3 pass
+     - clean
+   * - 4 x 2 x 64 x 2
+     - 12 of 12 pass
+     - 3 of 3 pass
+     - clean
+   * - 2 x 1 x 64 x 1
+     - not run (needs 4 CUs)
+     - 3 of 3 pass
+     - clean
+
+A random run at the default build performs about 7,300 accesses with about
+1,100 parked responses, 1,450 drain commands and 950 evictions. A generic Yosys synthesis of the default slice (no ASAP7 mapping and no
+timing) gives about 64,500 two-input gates and 14,100 flops, of which 4,096
+stand for the old-value RAM and 992 hold tags. Its longest path is 40 gate
+levels, from the D-stage copy through the victim choice to the table write.

@@ -23,10 +23,16 @@ rm -rf "$work"
 mkdir -p "$work"
 tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work" -xf -
 
+# A line that moved since the draw is found again by its text, as long as
+# that text is unique in the file.
 current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//')
 if [ "$current" != "$old" ]; then
-  echo "$id line gone"
-  exit 3
+  matches=$(OLD=$old awk '{ text = $0; sub(/^[ \t]+/, "", text) } text == ENVIRON["OLD"] { print FNR }' "$work/$file")
+  if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+    echo "$id $unit $file:$line $operator $target: line gone"
+    exit 3
+  fi
+  line=$matches
 fi
 LINE=$line NEW=$new perl -i -pe 'if ($. == $ENV{LINE}) { /^(\s*)/; $_ = "$1$ENV{NEW}\n" }' "$work/$file"
 
