@@ -40,6 +40,10 @@ control block, all on one clock.
   list, retry at the crosspoint head with owed MSHRs handed out round-robin,
   and an atomic unit (add, signed and unsigned min and max, exchange,
   compare-and-swap, load and store, 4 and 8 bytes) with same-line forwarding.
+- System scope at the banks: a walk engine in every bank (flush, invalidate)
+  that runs beside traffic and revisits ways with a fill in flight, system
+  fences that walk every bank and drain the memory ports, and system-scope
+  atomics that read their line from memory and write their result through.
 - Memory port: AXI4 reads on one ID per MSHR with out-of-order and interleaved
   data, write-back queue freed at the last W beat, a 128-entry
   outstanding-write table, reads held behind write-backs of the same line, and
@@ -47,6 +51,9 @@ control block, all on one clock.
 - Control: APB4 registers for identification, build configuration, WCB
   thresholds, sticky error status with the first error's address and source,
   and the interrupt enable. `sw/rz_scc_regs.h` is the C register header.
+- Scope-mismatch detector slice (`rtl/det/`): per-half pending, writer and
+  seen masks, eviction wait, fresh drains and a promotion buffer. It is tested
+  on its own (`make test-det`) and is not yet wired into the banks.
 - Verification: a C reference model over DPI that checks the three rules of
   the memory model, a SystemVerilog top-level testbench with an AXI memory
   model of 200 cycles latency, unit testbenches, rumur models of the promotion
@@ -87,16 +94,17 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
 
 ## Known issues
 
-- The scope-mismatch detector is not built, so cross-CU synchronization at
-  workgroup scope is not promoted and reads stale data. Tests `known_wg_mp`,
+- The scope-mismatch detector is not wired into the banks, so cross-CU
+  synchronization at workgroup scope is not promoted and reads stale data. Tests `known_wg_mp`,
   `promo_shared_word_mask`, `promo_agent_release_pending` and
   `promo_detector_back_to_back` fail for this reason and are marked known.
-- System scope is not built: no all-bank write-back, no walk engine, no
-  memory-port drain for fences, and system-scope atomics are handled as agent
-  scope. Tests `system_writeback`, `rand_small_s1`, `rand_large_s7`,
-  `err_axi_rd` and `err_axi_wr` fail their final memory comparison (or, for
-  `err_axi_wr`, see no write error) for this reason and are marked known. The
-  reference model finds no violation during their traffic.
+- The L1 does not yet send the all-bank system fences around system-scope
+  release and acquire atomics, so a system release atomic does not flush the
+  other banks first and a system acquire atomic does not invalidate them
+  afterwards. The bank that performs the atomic does write it through.
+- A walk has no bound on its wait for a way whose line keeps getting a new
+  MSHR, and a system atomic retries while an MSHR for its line is active.
+  Neither was seen in the tests.
 - The maintenance command (flush, invalidate-all) and the event counters are
   not in the control block yet. Their offsets answer PSLVERR.
 - Mutants M003, M006, M009, M011 and M015 survive their tests. Each looks
@@ -110,6 +118,9 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
   previous one's commit.
 - The design has not been synthesized or timed. Coverage and formal runs are
   not set up yet.
+- The reference model stops ordering a word's atomics once the word also
+  gets a plain store or atomics of two sizes, and then checks its bytes
+  only. It reports how many words this affects.
 - After a mid-traffic reset the testbench checks the AXI response channels
   only for ready staying low through edge 3, because nothing can be
   outstanding at edge 4.
