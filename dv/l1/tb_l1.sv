@@ -100,6 +100,7 @@ module tb_l1;
   int  slow_latency = 0;
   bit  hold_acquires = 0;
   int  hold_acquire_cycles = 0;
+  int  fence_spread = 0;
 
   // ---------------------------------------------------------------------
   // Address map of the random tests
@@ -541,6 +542,27 @@ module tb_l1;
   longint first_read_sent = -1;
   longint first_read_answered = -1;
 
+  // Flit and answer logs for the ordering checks
+  typedef struct {
+    longint        cycle;
+    rz_xreq_kind_e kind;
+    int            bank;
+    int            id;
+    rz_order_e     order;
+    rz_scope_e     scope;
+    logic [63:0]   operand;
+  } flit_rec_t;
+
+  typedef struct {
+    longint        cycle;
+    rz_xrsp_kind_e kind;
+    int            bank;
+    int            id;
+  } answer_rec_t;
+
+  flit_rec_t   flit_log[$];
+  answer_rec_t answer_log[$];
+
   function automatic bit line_is_counted(rz_xreq_kind_e kind);
     return kind == RZ_XREQ_READ || kind == RZ_XREQ_WRITE || kind == RZ_XREQ_ATOMIC;
   endfunction
@@ -552,6 +574,17 @@ module tb_l1;
     flit.flit = xreq;
     flit.lane = xreq_lane;
     bank = int'(xreq_bank);
+    begin
+      flit_rec_t rec;
+      rec.cycle = cycle;
+      rec.kind = xreq.kind;
+      rec.bank = bank;
+      rec.id = int'(xreq.id);
+      rec.order = xreq.order;
+      rec.scope = xreq.scope;
+      rec.operand = xreq.data[63:0];
+      flit_log.push_back(rec);
+    end
     line = longint'(xreq.addr) >> 6;
     if (bank >= NumBanks) begin
       fail("flit for a bank out of range");
@@ -730,6 +763,7 @@ module tb_l1;
       RZ_XREQ_FENCE: begin
         rsp.rsp.kind = RZ_XRSP_FENCE;
         fence_commits.push_back(cycle);
+        if (fence_spread != 0) latency = fence_spread * (NumBanks - bank);
         if (hold_acquires) latency = hold_acquire_cycles;
       end
       default: begin
@@ -796,6 +830,14 @@ module tb_l1;
         rsp = response_normal[bank].pop_front();
         next_rsp = rsp.rsp;
         next_rsp_valid = 1;
+        begin
+          answer_rec_t rec;
+          rec.cycle = cycle;
+          rec.kind = rsp.rsp.kind;
+          rec.bank = bank;
+          rec.id = int'(rsp.rsp.id);
+          answer_log.push_back(rec);
+        end
         if (rsp.rsp.kind != RZ_XRSP_FENCE) begin
           if (rsp.lane == int'(RZ_LANE_NORMAL)) line_normal[rsp.line]--;
           else line_reserved[rsp.line]--;
@@ -1331,6 +1373,152 @@ module tb_l1;
     wcb_full_round(5'd31, 30);
   endtask
 
+  // Flit order of one system-scope atomic, issued after the logs were cleared.
+  // A release sends a system release fence to every bank once the WCB drain
+  // is acknowledged, and the atomic only after every fence answer. An
+  // acquire sends a system acquire fence to every bank after the atomic's
+  // response, and the CU answer comes after every fence answer.
+  task automatic check_system_atomic(input int index, input bit expect_writes);
+    rz_cu_req_t req;
+    int         id;
+    longint     sent;
+    longint     answered;
+    longint     first_fence;
+    int         release_fences[NumBanks];
+    int         acquire_fences[NumBanks];
+    int         answers_before_send;
+    int         answers_before_reply;
+    int         writes_before_fence;
+    req = ops[index].req;
+    id = -1;
+    sent = -1;
+    answered = -1;
+    first_fence = Never;
+    foreach (flit_log[i]) begin
+      if (flit_log[i].kind == RZ_XREQ_ATOMIC && flit_log[i].operand == req.operand) begin
+        expect_true(sent < 0, "system atomic sent twice");
+        sent = flit_log[i].cycle;
+        id = flit_log[i].id;
+      end
+    end
+    if (sent < 0) begin
+      fail("system atomic never sent");
+      return;
+    end
+    foreach (answer_log[i]) begin
+      if (answered < 0 && answer_log[i].kind == RZ_XRSP_ATOMIC && answer_log[i].id == id &&
+          answer_log[i].cycle >= sent) begin
+        answered = answer_log[i].cycle;
+      end
+    end
+    expect_true(answered >= 0, "system atomic never answered by its bank");
+
+    // Fences of the entry, split at the atomic flit
+    for (int b = 0; b < NumBanks; b++) begin
+      release_fences[b] = 0;
+      acquire_fences[b] = 0;
+    end
+    foreach (flit_log[i]) begin
+      if (flit_log[i].kind != RZ_XREQ_FENCE || flit_log[i].id != id) continue;
+      if (flit_log[i].cycle < first_fence) first_fence = flit_log[i].cycle;
+      expect_true(flit_log[i].scope == RZ_SCOPE_SYSTEM, "fence of a system atomic without system scope");
+      if (flit_log[i].cycle < sent) begin
+        release_fences[flit_log[i].bank]++;
+        expect_true(flit_log[i].order == RZ_ORD_RELEASE, "fence before a system atomic is not a release");
+      end else begin
+        acquire_fences[flit_log[i].bank]++;
+        expect_true(flit_log[i].order == RZ_ORD_ACQUIRE, "fence after a system atomic is not an acquire");
+        expect_true(flit_log[i].cycle > answered, "acquire fence sent before the atomic's response");
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      expect_true(release_fences[b] == (is_release(req.order) ? 1 : 0),
+                  $sformatf("%0d release fences to bank %0d for order %s", release_fences[b], b, req.order.name()));
+      expect_true(acquire_fences[b] == (is_acquire(req.order) ? 1 : 0),
+                  $sformatf("%0d acquire fences to bank %0d for order %s", acquire_fences[b], b, req.order.name()));
+    end
+
+    // Fence answers that the L1 had before it sent the atomic and before it answered the CU
+    answers_before_send = 0;
+    answers_before_reply = 0;
+    foreach (answer_log[i]) begin
+      if (answer_log[i].kind != RZ_XRSP_FENCE || answer_log[i].id != id) continue;
+      if (answer_log[i].cycle < sent) answers_before_send++;
+      else if (answer_log[i].cycle < ops[index].answer_time) answers_before_reply++;
+    end
+    expect_true(answers_before_send == (is_release(req.order) ? int'(NumBanks) : 0),
+                $sformatf("atomic sent after %0d of its release fence answers", answers_before_send));
+    expect_true(answers_before_reply == (is_acquire(req.order) ? int'(NumBanks) : 0),
+                $sformatf("CU answered after %0d of its acquire fence answers", answers_before_reply));
+
+    // Release fences wait for the drain writes and their acknowledgments
+    if (is_release(req.order)) begin
+      writes_before_fence = 0;
+      foreach (flit_log[i]) if (flit_log[i].kind == RZ_XREQ_WRITE && flit_log[i].cycle < first_fence) writes_before_fence++;
+      if (expect_writes) expect_true(writes_before_fence != 0, "no WCB write left before the release fences");
+      foreach (answer_log[i]) begin
+        if (answer_log[i].kind == RZ_XRSP_WRITE_ACK) begin
+          expect_true(answer_log[i].cycle < first_fence, "release fence sent before a write acknowledgment");
+        end
+      end
+    end
+  endtask
+
+  task automatic clear_logs();
+    flit_log.delete();
+    answer_log.delete();
+  endtask
+
+  task automatic test_system_release();
+    rz_order_e orders[2] = '{RZ_ORD_RELEASE, RZ_ORD_ACQ_REL};
+    int store;
+    int atomic;
+    fence_spread = 12;
+    ack_latency_extra = 60;
+    cfg_high_water = 5'd31;
+    foreach (orders[k]) begin
+      issue(plain_req(RZ_OP_STORE, plain_lines[k], 64'hff), 0, store);
+      wait_op(store);
+      clear_logs();
+      issue(atomic_req((atomic_lines[0] << 6) + 8 * k, RZ_AMO_ADD, 1, orders[k], RZ_SCOPE_SYSTEM), 0, atomic);
+      wait_op(atomic);
+      check_system_atomic(atomic, 1);
+      expect_true(mem_read((plain_lines[k] << 6)) == ops[store].req.data[7:0],
+                  "store before a system release missing from memory");
+    end
+  endtask
+
+  task automatic test_system_acquire();
+    rz_order_e orders[3] = '{RZ_ORD_ACQUIRE, RZ_ORD_ACQ_REL, RZ_ORD_RELAXED};
+    int     load;
+    int     atomic;
+    longint line;
+    fence_spread = 12;
+    foreach (orders[k]) begin
+      line = foreign_lines[k];
+      issue(plain_req(RZ_OP_LOAD, line, '1), 0, load);
+      wait_op(load);
+      foreign_write(line, 5, 8'h60 + 8'(k));
+      clear_logs();
+      issue(atomic_req((atomic_lines[1] << 6) + 8 * k, RZ_AMO_ADD, 1, orders[k], RZ_SCOPE_SYSTEM), 0, atomic);
+      wait_op(atomic);
+      if (orders[k] == RZ_ORD_RELAXED) begin
+        int fences;
+        fences = 0;
+        foreach (flit_log[i]) if (flit_log[i].kind == RZ_XREQ_FENCE) fences++;
+        expect_true(fences == 0, "relaxed system atomic sent fences");
+        continue;
+      end
+      check_system_atomic(atomic, 0);
+
+      // The line read before the acquire must be read again
+      issue(plain_req(RZ_OP_LOAD, line, '1), 0, load);
+      wait_op(load);
+      expect_true(reads_sent[line] == 2, "system acquire left a resident line valid");
+      expect_true(ops[load].data[47:40] == 8'h60 + 8'(k), "load after a system acquire returned stale data");
+    end
+  endtask
+
   task automatic test_random(int seed);
     credit_stall_pct = 30;
     bank_stall_pct = 20;
@@ -1409,6 +1597,8 @@ module tb_l1;
           "flash_fill":       test_flash_fill();
           "flush":            test_flush();
           "wcb_full":         test_wcb_full();
+          "system_release":   test_system_release();
+          "system_acquire":   test_system_acquire();
           "random":           test_random(seed);
           default: fail($sformatf("unknown test %s", test_name));
         endcase

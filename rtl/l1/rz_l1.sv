@@ -52,6 +52,7 @@ module rz_l1
 
   // Responses from the network
   logic                rsp_data_kind;
+  logic                rsp_held;
   logic                rsp_write_ack;
   logic                rsp_fence;
   logic                rsp_command;
@@ -150,6 +151,7 @@ module rz_l1
   logic [MissEntries-1:0] miss_hazard;
   logic [MissEntries-1:0] miss_sent;
   logic [MissEntries-1:0] miss_out;
+  logic [MissEntries-1:0] miss_bank_fence;
   logic [MissEntries-1:0] miss_err;
   logic                   retire;
   logic [MissIdxW-1:0]    retire_idx;
@@ -194,6 +196,10 @@ module rz_l1
   logic [MissIdxW-1:0]    miss_send_idx;
 
   // Front end
+  // A system acquire's response stays in its miss entry until the banks
+  // have answered its fences, so it never reaches the pipeline.
+  assign rsp_held = rsp_atomic && miss_entry[rsp_miss_idx].acquire_fence;
+
   rz_l1_front #(
       .cu_req_t(cu_req_t)
   ) u_front (
@@ -203,7 +209,7 @@ module rz_l1
       .cu_req_ready_o   (cu_req_ready_o),
       .cu_req_i         (cu_req_i),
       .store_wait_o     (store_wait),
-      .rsp_data_i       (rsp_data_kind),
+      .rsp_data_i       (rsp_data_kind && !rsp_held),
       .rsp_atomic_i     (rsp_atomic),
       .rsp_miss_idx_i   (rsp_miss_idx),
       .rsp_err_i        (xrsp_i.err),
@@ -317,6 +323,7 @@ module rz_l1
       .miss_slot_free_i       (miss_slot_free),
       .miss_pick_valid_i      (miss_pick_valid),
       .miss_pick_idx_i        (miss_pick_idx),
+      .miss_bank_fence_i      (miss_bank_fence),
       .miss_side_normal_hit_i (miss_side_normal_hit),
       .alloc_o                (alloc),
       .alloc_entry_o          (alloc_entry),
@@ -445,6 +452,8 @@ module rz_l1
       .sent_idx_i        (miss_send_idx),
       .fill_i            (rsp_data_kind),
       .fill_idx_i        (rsp_miss_idx),
+      .fill_word_i       (xrsp_i.data[WordW-1:0]),
+      .fill_err_i        (xrsp_i.err),
       .fence_rsp_i       (rsp_fence),
       .fence_idx_i       (rsp_miss_idx),
       .fence_bank_i      (rsp_bank),
@@ -466,6 +475,7 @@ module rz_l1
       .hazard_o          (miss_hazard),
       .sent_o            (miss_sent),
       .out_o             (miss_out),
+      .bank_fence_o      (miss_bank_fence),
       .err_o             (miss_err)
   );
 
@@ -538,6 +548,7 @@ module rz_l1
       .wcb_hazard_i          (wcb_hazard),
       .miss_entry_i          (miss_entry),
       .miss_hazard_i         (miss_hazard),
+      .miss_bank_fence_i     (miss_bank_fence),
       .wcb_send_o            (wcb_send),
       .wcb_send_idx_o        (wcb_send_idx),
       .wcb_send_reserved_o   (wcb_send_reserved),

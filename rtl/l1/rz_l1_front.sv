@@ -223,13 +223,14 @@ module rz_l1_front
     end
   end
 
-  // Line data: store data, a bypassed response, or zero
+  // Line data: store data, a bypassed response, a held old value, or zero
   logic [LineW-1:0] s1_data_q;
 
   always_ff @(posedge clk_i) begin
     if (cu_fire) s1_data_q <= cu_req_i.data;
     else if (select_item) s1_data_q <= rsp_line_i;
-    else if (select_done) s1_data_q <= '0;
+    else if (select_done) s1_data_q <= (miss_entry_i[done_idx_i].kind == MISS_ATOMIC) ?
+        LineW'(miss_entry_i[done_idx_i].operand) : '0;
   end
 
   assign s1_valid_o = s1_valid_q;

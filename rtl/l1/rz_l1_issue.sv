@@ -36,6 +36,7 @@ module rz_l1_issue
     input  logic [WcbEntries-1:0]  wcb_hazard_i,
     input  miss_entry_t            miss_entry_i  [MissEntries],
     input  logic [MissEntries-1:0] miss_hazard_i,
+    input  logic [MissEntries-1:0] miss_bank_fence_i,
 
     // Send events
     output logic                   wcb_send_o,
@@ -166,6 +167,11 @@ module rz_l1_issue
   );
 
   // Winner's flit
+  // A system atomic in a fence step sends a release fence before it is
+  // performed and an acquire fence after its response.
+  miss_kind_e         win_kind;
+  logic               win_fence;
+  rz_order_e          win_fence_order;
   logic               win_write;
   logic               win_reserved;
   logic [WcbIdxW-1:0] win_wcb;
@@ -177,6 +183,14 @@ module rz_l1_issue
   assign win_wcb = (send_drain_reserved[winner] || send_drain_normal[winner]) ?
       drain_head[winner] : normal_head[winner].wcb_idx;
   assign word_mask = miss_entry_i[normal_head[winner].miss_idx].size64 ? 8'hff : 8'h0f;
+  assign win_kind = miss_entry_i[normal_head[winner].miss_idx].kind;
+  assign win_fence = miss_bank_fence_i[normal_head[winner].miss_idx];
+
+  always_comb begin
+    if (win_kind == MISS_FENCE) win_fence_order = miss_entry_i[normal_head[winner].miss_idx].order;
+    else if (miss_entry_i[normal_head[winner].miss_idx].release_fence) win_fence_order = RZ_ORD_RELEASE;
+    else win_fence_order = RZ_ORD_ACQUIRE;
+  end
 
   xreq_t flit;
 
@@ -191,6 +205,11 @@ module rz_l1_issue
       flit.mask = wcb_mask_i[win_wcb];
       flit.data = wcb_data_i[win_wcb];
       flit.drain = wcb_drain_i[win_wcb];
+    end else if (win_fence) begin
+      flit.kind = RZ_XREQ_FENCE;
+      flit.id = TxnIdW'(normal_head[winner].miss_idx);
+      flit.order = win_fence_order;
+      flit.scope = miss_entry_i[normal_head[winner].miss_idx].scope;
     end else begin
       flit.id = TxnIdW'(normal_head[winner].miss_idx);
       flit.order = miss_entry_i[normal_head[winner].miss_idx].order;
@@ -244,7 +263,7 @@ module rz_l1_issue
   assign wcb_send_idx_o = win_wcb;
   assign wcb_send_reserved_o = win_reserved;
   assign miss_send_o = winner_valid && send_normal[winner] && !head_write[winner] &&
-      (miss_entry_i[normal_head[winner].miss_idx].kind != MISS_FENCE);
+      !win_fence;
   assign miss_send_idx_o = normal_head[winner].miss_idx;
 
   always_comb begin

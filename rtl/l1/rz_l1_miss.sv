@@ -3,7 +3,9 @@
 // response reaches the CU, and its index is the flit id. A read entry takes
 // later loads of its line as waiters until something marks it no-install.
 // Entries that must wait for a drain or a sync slot sit in the WAIT state
-// and are handed to the bank queues one per cycle.
+// and are handed to the bank queues one per cycle. An ordered system-scope
+// atomic goes back to WAIT to fence every bank, before it is sent when it
+// releases and after its response when it acquires.
 module rz_l1_miss
   import rz_pkg::*;
   import rz_l1_pkg::*;
@@ -59,6 +61,8 @@ module rz_l1_miss
     input  logic [MissIdxW-1:0]   sent_idx_i,
     input  logic                  fill_i,
     input  logic [MissIdxW-1:0]   fill_idx_i,
+    input  logic [WordW-1:0]      fill_word_i,
+    input  logic                  fill_err_i,
     input  logic                  fence_rsp_i,
     input  logic [MissIdxW-1:0]   fence_idx_i,
     input  logic [BankW-1:0]      fence_bank_i,
@@ -88,6 +92,7 @@ module rz_l1_miss
     output logic [MissEntries-1:0] hazard_o,
     output logic [MissEntries-1:0] sent_o,
     output logic [MissEntries-1:0] out_o,
+    output logic [MissEntries-1:0] bank_fence_o,
     output logic [MissEntries-1:0] err_o
 );
 
@@ -98,6 +103,7 @@ module rz_l1_miss
   logic [MissEntries-1:0] slot_held_q;
   logic [MissEntries-1:0] sent_q;
   logic [MissEntries-1:0] err_q;
+  logic [MissEntries-1:0] answered_q;
   logic [MissEntries-1:0] hazard_q;
   logic [WcbIdxW-1:0]   hazard_wcb_q  [MissEntries];
   logic [NumBanks-1:0]  bank_wait_q   [MissEntries];
@@ -120,6 +126,7 @@ module rz_l1_miss
   logic [MissEntries-1:0] done_vec;
   logic [MissEntries-1:0] drain_wait_vec;
   logic [MissEntries-1:0] side_normal_vec;
+  logic [MissEntries-1:0] bank_fence_vec;
 
   assign slot_free_o = (32'(slots_used_q) < SyncSlots);
 
@@ -127,14 +134,16 @@ module rz_l1_miss
     for (int unsigned i = 0; i < MissEntries; i++) begin
       free_vec[i] = (state_q[i] == MISS_FREE);
       read_vec[i] = !free_vec[i] && (entry_q[i].kind == MISS_READ);
+      bank_fence_vec[i] = ((entry_q[i].kind == MISS_FENCE) && entry_q[i].bank_part) ||
+          ((entry_q[i].kind == MISS_ATOMIC) && (entry_q[i].release_fence || answered_q[i]));
       s1_line_vec[i] = read_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == s1_line_i);
       joinable_vec[i] = s1_line_vec[i] && !no_install_q[i];
       pick_vec[i] = (state_q[i] == MISS_WAIT) && !entry_q[i].wait_drain &&
-          (!entry_q[i].needs_slot || slot_free_o);
+          (!entry_q[i].needs_slot || slot_held_q[i] || slot_free_o);
       done_vec[i] = (state_q[i] == MISS_DONE);
       drain_wait_vec[i] = (state_q[i] == MISS_WAIT) && entry_q[i].wait_drain && !covered_q[i];
       side_normal_vec[i] = (state_q[i] == MISS_OUT) && (entry_q[i].kind != MISS_FENCE) &&
-          (entry_q[i].addr[AddrW-1:OffsetW] == side_line_i);
+          !bank_fence_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == side_line_i);
     end
   end
 
@@ -169,7 +178,7 @@ module rz_l1_miss
     bank_busy_o = '0;
     for (int unsigned i = 0; i < MissEntries; i++) begin
       if (state_q[i] == MISS_OUT) begin
-        if (entry_q[i].kind == MISS_FENCE) bank_busy_o = bank_busy_o | bank_wait_q[i];
+        if (bank_fence_vec[i]) bank_busy_o = bank_busy_o | bank_wait_q[i];
         else bank_busy_o[entry_bank_of(entry_q[i].addr[OffsetW+:BankW])] = 1'b1;
       end
     end
@@ -180,7 +189,7 @@ module rz_l1_miss
   logic slot_give;
 
   assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) ||
-      (pick_take_i && entry_q[pick_idx_o].needs_slot);
+      (pick_take_i && entry_q[pick_idx_o].needs_slot && !slot_held_q[pick_idx_o]);
   assign slot_give = retire_i && slot_held_q[retire_idx_i];
 
   // Entries
@@ -197,6 +206,7 @@ module rz_l1_miss
       slot_held_q  <= '0;
       sent_q       <= '0;
       err_q        <= '0;
+      answered_q   <= '0;
       hazard_q     <= '0;
       slots_used_q <= '0;
     end else begin
@@ -223,7 +233,7 @@ module rz_l1_miss
       if (pick_take_i) begin
         state_q[pick_idx_o] <= pick_done_i ? MISS_DONE : MISS_OUT;
         slot_held_q[pick_idx_o] <= entry_q[pick_idx_o].needs_slot;
-        bank_wait_q[pick_idx_o] <= (entry_q[pick_idx_o].kind == MISS_FENCE) ? '1 : '0;
+        bank_wait_q[pick_idx_o] <= bank_fence_vec[pick_idx_o] ? '1 : '0;
       end
 
       if (hazard_set_i) begin
@@ -233,13 +243,29 @@ module rz_l1_miss
 
       if (sent_i) sent_q[sent_idx_i] <= 1'b1;
 
-      if (fill_i) state_q[fill_idx_i] <= MISS_FILL;
+      // A system acquire keeps its old value here while it fences the banks
+      if (fill_i) begin
+        if (entry_q[fill_idx_i].acquire_fence) begin
+          state_q[fill_idx_i] <= MISS_WAIT;
+          entry_q[fill_idx_i].operand <= fill_word_i;
+          answered_q[fill_idx_i] <= 1'b1;
+          sent_q[fill_idx_i] <= 1'b0;
+          if (fill_err_i) err_q[fill_idx_i] <= 1'b1;
+        end else begin
+          state_q[fill_idx_i] <= MISS_FILL;
+        end
+      end
 
       if (fence_rsp_i) begin
         bank_wait_q[fence_idx_i][fence_bank_i] <= 1'b0;
         if (fence_err_i) err_q[fence_idx_i] <= 1'b1;
         if (bank_wait_q[fence_idx_i] == (NumBanks'(1) << fence_bank_i)) begin
-          state_q[fence_idx_i] <= MISS_DONE;
+          if (entry_q[fence_idx_i].release_fence) begin
+            state_q[fence_idx_i] <= MISS_WAIT;
+            entry_q[fence_idx_i].release_fence <= 1'b0;
+          end else begin
+            state_q[fence_idx_i] <= MISS_DONE;
+          end
         end
       end
 
@@ -258,6 +284,7 @@ module rz_l1_miss
         slot_held_q[alloc_idx_o] <= alloc_out_i && alloc_entry_i.needs_slot;
         sent_q[alloc_idx_o] <= 1'b0;
         err_q[alloc_idx_o] <= 1'b0;
+        answered_q[alloc_idx_o] <= 1'b0;
         if (!hazard_set_i || (hazard_set_idx_i != alloc_idx_o)) hazard_q[alloc_idx_o] <= 1'b0;
         bank_wait_q[alloc_idx_o] <= (alloc_out_i && (alloc_entry_i.kind == MISS_FENCE)) ? '1 : '0;
       end
@@ -310,6 +337,7 @@ module rz_l1_miss
   assign hazard_o = hazard_q;
   assign err_o = err_q;
   assign sent_o = sent_q;
+  assign bank_fence_o = bank_fence_vec;
 
   always_comb begin
     for (int unsigned i = 0; i < MissEntries; i++) out_o[i] = (state_q[i] == MISS_OUT);
@@ -333,11 +361,15 @@ module rz_l1_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o);
   fill_out_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_i |-> (state_q[fill_idx_i] == MISS_OUT) && (entry_q[fill_idx_i].kind != MISS_FENCE));
+      fill_i |-> (state_q[fill_idx_i] == MISS_OUT) && (entry_q[fill_idx_i].kind != MISS_FENCE) &&
+      !bank_fence_vec[fill_idx_i]);
   fence_out_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fence_rsp_i |-> (state_q[fence_idx_i] == MISS_OUT) && (entry_q[fence_idx_i].kind == MISS_FENCE)
-      && bank_wait_q[fence_idx_i][fence_bank_i]);
+      fence_rsp_i |-> (state_q[fence_idx_i] == MISS_OUT) && bank_fence_vec[fence_idx_i] &&
+      bank_wait_q[fence_idx_i][fence_bank_i]);
+  held_atomic_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_i && entry_q[fill_idx_i].acquire_fence |-> slot_held_q[fill_idx_i]);
   retire_busy_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> !free_vec[retire_idx_i]);
   fill_done_busy_a :

@@ -87,7 +87,9 @@ package rz_l1_pkg;
     return (order == RZ_ORD_RELEASE) || (order == RZ_ORD_ACQ_REL);
   endfunction
 
-  // Static part of a miss entry, written once at allocation
+  // Miss entry fields, written at allocation. The drain and fence flags
+  // clear as their steps finish, and a held system acquire keeps its old
+  // value in operand.
   typedef struct packed {
     miss_kind_e       kind;
     logic [AddrW-1:0] addr;
@@ -101,6 +103,8 @@ package rz_l1_pkg;
     logic             wait_drain;
     logic             needs_slot;
     logic             bank_part;
+    logic             release_fence;
+    logic             acquire_fence;
   } miss_entry_t;
 
   // Bank queue descriptor: an optional WCB line to send first, then an

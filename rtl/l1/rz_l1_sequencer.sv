@@ -3,7 +3,8 @@
 // system releases wait there for a drain, and acquire-type accesses wait for
 // a sync slot. Anything else goes to its bank queue at once, behind the open
 // WCB line of the same address. When stage 1 queues nothing, the cycle goes
-// to a waiting entry or to a WCB line that must drain.
+// to a waiting entry or to a WCB line that must drain. A system-scope atomic
+// with ordering comes back as a waiting entry for each fence to every bank.
 module rz_l1_sequencer
   import rz_pkg::*;
   import rz_l1_pkg::*;
@@ -30,6 +31,7 @@ module rz_l1_sequencer
     input  logic                   miss_slot_free_i,
     input  logic                   miss_pick_valid_i,
     input  logic [MissIdxW-1:0]    miss_pick_idx_i,
+    input  logic [MissEntries-1:0] miss_bank_fence_i,
     input  logic                   miss_side_normal_hit_i,
     output logic                   alloc_o,
     output miss_entry_t            alloc_entry_o,
@@ -99,7 +101,8 @@ module rz_l1_sequencer
 
   // New entry
   // A fence entry has no address, and its acquire half or a system-scope
-  // release needs every bank.
+  // release needs every bank. A system release atomic takes a sync slot for
+  // its fences, because the banks may park any fence like an acquire.
   miss_entry_t entry;
 
   always_comb begin
@@ -115,7 +118,9 @@ module rz_l1_sequencer
     if (s1_atomic) begin
       entry.kind = MISS_ATOMIC;
       entry.wait_drain = has_release(s1_i.order) && (s1_i.scope != RZ_SCOPE_WG);
-      entry.needs_slot = has_acquire(s1_i.order);
+      entry.release_fence = has_release(s1_i.order) && (s1_i.scope >= RZ_SCOPE_SYSTEM);
+      entry.acquire_fence = has_acquire(s1_i.order) && (s1_i.scope >= RZ_SCOPE_SYSTEM);
+      entry.needs_slot = has_acquire(s1_i.order) || entry.release_fence;
     end else if (s1_fence) begin
       entry.kind = MISS_FENCE;
       entry.addr = '0;
@@ -162,11 +167,11 @@ module rz_l1_sequencer
   line_t       side_line;
 
   assign picked_kind = miss_entry_i[miss_pick_idx_i].kind;
-  assign picked_banks = miss_entry_i[miss_pick_idx_i].bank_part;
+  assign picked_banks = miss_bank_fence_i[miss_pick_idx_i];
   assign picked_line = miss_entry_i[miss_pick_idx_i].addr[AddrW-1:OffsetW];
   assign side_miss = !s1_enqueue && miss_pick_valid_i;
-  assign side_fence_banks = side_miss && (picked_kind == MISS_FENCE) && picked_banks;
-  assign side_atomic = side_miss && (picked_kind != MISS_FENCE);
+  assign side_fence_banks = side_miss && picked_banks;
+  assign side_atomic = side_miss && (picked_kind != MISS_FENCE) && !picked_banks;
   assign side_wcb = !s1_enqueue && !miss_pick_valid_i && wcb_pick_valid_i;
   assign side_line = miss_pick_valid_i ? picked_line : wcb_line_i[wcb_pick_idx_i];
   assign side_wcb_reserved = wcb_snap_i[wcb_pick_idx_i] && !miss_side_normal_hit_i &&
