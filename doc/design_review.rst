@@ -187,9 +187,8 @@ rather than by reading.
      - Every system-scope atomic, relaxed ones included, writes back a dirty
        copy, reads its line from memory and writes its result through before
        it answers. It needs no all-bank walk.
-     - ``sys_atomic`` (bank unit), ``system_writeback`` (top). The L1 does
-       not yet send the all-bank fences around system release and acquire
-       atomics
+     - ``sys_atomic`` (bank unit), ``system_release`` and
+       ``system_acquire`` (L1 unit), ``system_writeback`` (top)
    * - DR21
      - W1 on CU Y sends an agent release add after its drain, while W2 on Y
        stores d and sends a wg release add first. W1's add clears Y's pending

@@ -134,7 +134,13 @@ Two behaviours go beyond the plan. Writes that were already queued before a
 snapshot (by the high-water mark, the age limit or a same-line drain) leave
 with ``drain`` low, and the drain still waits for their acknowledgments. A
 system-scope release fence sends ``RZ_XREQ_FENCE`` to every bank after its
-drain, so that the banks can do the all-bank write-back once it exists.
+drain, so every bank writes back and drains its memory port. A system-scope
+release or acq_rel atomic sends the same release fence to every bank after its
+drain and waits for every answer before it sends the atomic. A system-scope
+acquire or acq_rel atomic keeps its old value, sends an acquire fence to
+every bank, and answers the CU only after every fence answer and the flash
+invalidate. Every ordered system-scope atomic holds one sync slot from its
+first step to its answer, because the detector may park any fence.
 
 Crossbar
 --------

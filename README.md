@@ -98,10 +98,6 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
   synchronization at workgroup scope is not promoted and reads stale data. Tests `known_wg_mp`,
   `promo_shared_word_mask`, `promo_agent_release_pending` and
   `promo_detector_back_to_back` fail for this reason and are marked known.
-- The L1 does not yet send the all-bank system fences around system-scope
-  release and acquire atomics, so a system release atomic does not flush the
-  other banks first and a system acquire atomic does not invalidate them
-  afterwards. The bank that performs the atomic does write it through.
 - A walk has no bound on its wait for a way whose line keeps getting a new
   MSHR, and a system atomic retries while an MSHR for its line is active.
   Neither was seen in the tests.
