@@ -30,7 +30,8 @@ control block, all on one clock.
   write-combining buffer with byte masks, high-water and age drains, 32 miss
   entries with hits under misses, no-install marking of fills in flight, a
   drain engine with the snapshot rule, per-bank issue and agent-scope release
-  and acquire handling.
+  and acquire handling, and the all-bank system fences around ordered
+  system-scope atomics.
 - Crossbar: per-pair crosspoint buffers with credits on both networks, a
   reserved lane for drain traffic, round-robin arbitration, two cycles each
   way.
