@@ -104,9 +104,13 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
   Neither was seen in the tests.
 - The maintenance command (flush, invalidate-all) and the event counters are
   not in the control block yet. Their offsets answer PSLVERR.
-- Mutants M003, M006, M009, M011 and M015 survive their tests. Each looks
-  equivalent (an out-of-range loop bound, or a default that every field
-  overwrites), but none has been proved equivalent yet.
+- Eleven of the 30 mutants survive their tests: M003, M006, M009, M011,
+  M015, M019, M021, M022, M024, M027 and M028. Several look equivalent (an
+  out-of-range loop bound, or a default that every field overwrites), and
+  others show gaps in the tests (M021 turns off the L2's PLRU update). None
+  has been proved equivalent or covered by a new test yet.
+- `bash .ci/run` took 51 minutes on a clean clone on this machine, most of
+  it in the mutant runs, against an aim of ten.
 - A line read that finds a partial line in the L2 writes the dirty bytes back
   and refetches the line instead of merging the fill.
 - The throughput figure comes from each CU streaming its own lines, not from
