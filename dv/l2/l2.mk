@@ -4,7 +4,8 @@ L2_BUILD := $(CURDIR)/build/l2
 L2_COMMON := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv \
   rtl/common/rz_rr_arb.sv rtl/common/rz_ram_sp.sv rtl/common/rz_ram_1r1w.sv \
   rtl/common/rz_plru_tree.sv)
-L2_RTL := $(L2_COMMON) $(addprefix $(CURDIR)/,$(shell cat $(CURDIR)/rtl/l2/rz_l2.f))
+L2_RTL := $(L2_COMMON) $(addprefix $(CURDIR)/,$(shell cat $(CURDIR)/rtl/det/rz_det.f) \
+  $(shell cat $(CURDIR)/rtl/l2/rz_l2.f))
 L2_TB := $(CURDIR)/dv/l2/tb_rz_l2_bank.sv
 L2_SEED ?= 1
 L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full atomic_rate latency throughput random \

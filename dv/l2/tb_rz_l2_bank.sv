@@ -18,6 +18,7 @@ module tb_rz_l2_bank;
   };
   localparam int unsigned Queues = NumCu * NumLanes;
   localparam int unsigned CreditDepth = 2;
+  localparam int unsigned SyncSlots = Cfg.sync_slots;
 
   typedef logic [LineAddrW-1:0] line_t;
   typedef logic [LineW-1:0] data_t;
@@ -113,6 +114,7 @@ module tb_rz_l2_bank;
   int unsigned     fill_errors = 0;
   int unsigned     drains = 0;
   int unsigned     sys_checks = 0;
+  int unsigned     commands = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -189,6 +191,8 @@ module tb_rz_l2_bank;
     bit              err;
     bit              err_allowed;
     bit              inval;
+    bit              inval_free;
+    bit              acquire_type;
     longint unsigned commit_cycle;
     longint unsigned accept_cycle;
     int unsigned     sys;
@@ -199,8 +203,19 @@ module tb_rz_l2_bank;
   } expect_t;
 
   expect_t expected[int unsigned];
-  data_t seen_data[int unsigned];
-  int unsigned outstanding_ids[NumCu];
+  int unsigned acquires_out[NumCu];
+  logic [NumCu-1:0] stale_cus[longint unsigned];
+
+  // Reserved response lane, one slot per CU, and drain-dones still to send
+  typedef struct {
+    int unsigned     cu;
+    longint unsigned due;
+  } answer_t;
+
+  bit              command_slot         [NumCu];
+  answer_t         answers              [    $];
+  data_t           seen_data            [int unsigned];
+  int unsigned     outstanding_ids      [NumCu];
   longint unsigned last_rsp_latency = 0;
   longint unsigned max_hit_latency = 0;
 
@@ -238,7 +253,7 @@ module tb_rz_l2_bank;
 
   task automatic atomic(int unsigned cu, line_t line, int unsigned offset, rz_amo_e amo, bit size64,
                         logic [63:0] operand, logic [63:0] compare = '0,
-                        rz_order_e order = RZ_ORD_RELAXED);
+                        rz_order_e order = RZ_ORD_RELAXED, rz_scope_e scope = RZ_SCOPE_AGENT);
     rz_xreq_t flit;
     flit = blank(RZ_XREQ_ATOMIC, make_addr(line, offset));
     flit.amo = amo;
@@ -246,6 +261,7 @@ module tb_rz_l2_bank;
     flit.data[63:0] = operand;
     flit.data[127:64] = compare;
     flit.order = order;
+    flit.scope = scope;
     push(cu, RZ_LANE_NORMAL, flit);
   endtask
 
@@ -369,6 +385,8 @@ module tb_rz_l2_bank;
         err: 1'b0,
         err_allowed: 1'b0,
         inval: 1'b0,
+        inval_free: 1'b0,
+        acquire_type: 1'b0,
         commit_cycle: cycle,
         accept_cycle: accept_cycle[queue],
         sys: 0,
@@ -395,8 +413,9 @@ module tb_rz_l2_bank;
         exp.kind = RZ_XRSP_WRITE_ACK;
       end
       RZ_XREQ_ATOMIC: begin
-        exp.kind  = RZ_XRSP_ATOMIC;
+        exp.kind = RZ_XRSP_ATOMIC;
         exp.inval = (flit.order == RZ_ORD_ACQUIRE) || (flit.order == RZ_ORD_ACQ_REL);
+        exp.acquire_type = exp.inval;
         if (amo_illegal(flit)) begin
           exp.err = 1'b1;
           if (!(err_valid && err_addr == flit.addr && err_cu == flit.cu)) begin
@@ -416,6 +435,7 @@ module tb_rz_l2_bank;
             last_write[line] = cycle;
           end
           exp.data = data_t'(old);
+          inval_model(flit, exp);
           if (flit.scope >= RZ_SCOPE_SYSTEM) begin
             exp.sys = 2;
             exp.base = base;
@@ -426,6 +446,8 @@ module tb_rz_l2_bank;
       end
       RZ_XREQ_FENCE: begin
         exp.kind = RZ_XRSP_FENCE;
+        exp.inval = (flit.order == RZ_ORD_ACQUIRE) || (flit.order == RZ_ORD_ACQ_REL);
+        exp.acquire_type = exp.inval;
         if (flit.scope >= RZ_SCOPE_SYSTEM && flit.order != RZ_ORD_RELAXED) exp.sys = 1;
       end
       default: return;
@@ -434,6 +456,7 @@ module tb_rz_l2_bank;
       fail($sformatf("id %0d of cu %0d reused while outstanding", flit.id, flit.cu));
     end
     expected[{flit.cu, flit.id}] = exp;
+    if (exp.acquire_type) acquires_out[flit.cu]++;
   endtask
 
   // When a system-scope response leaves, memory holds every write committed
@@ -467,20 +490,79 @@ module tb_rz_l2_bank;
     end
   endtask
 
+  // An L1 keeps at most SyncSlots acquires and acquire fences outstanding
+  function automatic bit acquire_kind(rz_xreq_t flit);
+    return ((flit.kind == RZ_XREQ_ATOMIC) || (flit.kind == RZ_XREQ_FENCE)) &&
+        ((flit.order == RZ_ORD_ACQUIRE) || (flit.order == RZ_ORD_ACQ_REL));
+  endfunction
+
+  // Invalidate flag of an acquire atomic. For each 4-byte half we keep the
+  // CUs that another CU's atomic write has made stale since their last
+  // acquire of it. A stale acquirer must get the flag, any other may skip it.
+  // A CU's own store ends every other release sequence, so it clears its bit.
+  task automatic inval_model(rz_xreq_t flit, ref expect_t exp);
+    logic [1:0] halves;
+    logic [NumCu-1:0] others;
+    bit acquire;
+    bit stale;
+    longint unsigned key;
+    halves  = flit.size64 ? 2'b11 : {flit.addr[2], !flit.addr[2]};
+    others  = ~(NumCu'(1) << flit.cu);
+    acquire = (flit.order == RZ_ORD_ACQUIRE) || (flit.order == RZ_ORD_ACQ_REL);
+    stale   = 1'b0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      if (!halves[h]) continue;
+      key = {flit.addr[AddrW-1:3], 1'(h)};
+      if (!stale_cus.exists(key)) stale_cus[key] = '0;
+      if (acquire && stale_cus[key][flit.cu]) stale = 1'b1;
+    end
+    exp.inval_free = acquire && !stale;
+    for (int unsigned h = 0; h < 2; h++) begin
+      if (!halves[h]) continue;
+      key = {flit.addr[AddrW-1:3], 1'(h)};
+      if (acquire) stale_cus[key][flit.cu] = 1'b0;
+      if (flit.amo != RZ_AMO_LOAD) stale_cus[key] = stale_cus[key] | others;
+      if (flit.amo == RZ_AMO_STORE) stale_cus[key][flit.cu] = 1'b0;
+    end
+  endtask
+
+  // A drain command on the reserved lane is answered with drain-done after a
+  // few cycles, as an L1 with an empty write-combining buffer would.
+  task automatic check_command();
+    commands++;
+    if (xrsp.kind != RZ_XRSP_DRAIN_CMD) begin
+      fail($sformatf("kind %0d on the reserved lane", xrsp.kind));
+      return;
+    end
+    if (xrsp.bank != BankIdW'(BankIndex)) fail("wrong bank field in a drain command");
+    if (!credit_reserved[xrsp_cu])
+      fail($sformatf("drain command to cu %0d without credit", xrsp_cu));
+    foreach (answers[i]) begin
+      if (answers[i].cu == xrsp_cu) fail($sformatf("second drain command to cu %0d", xrsp_cu));
+    end
+    command_slot[xrsp_cu] = 1'b1;
+    answers.push_back('{cu: xrsp_cu, due: cycle + $urandom_range(20, 2)});
+  endtask
+
   // Response check
   task automatic check_response();
     expect_t exp;
     int unsigned key;
     key = {xrsp_cu, xrsp.id};
+    if (xrsp_lane == RZ_LANE_RESERVED) begin
+      check_command();
+      return;
+    end
+    if (xrsp.kind == RZ_XRSP_DRAIN_CMD) fail("drain command on the normal lane");
     responses++;
     if (!credit_normal[xrsp_cu]) fail($sformatf("response to cu %0d without credit", xrsp_cu));
-    if (xrsp_lane != RZ_LANE_NORMAL) fail("response on the reserved lane");
     if (!expected.exists(key)) begin
       fail($sformatf("unexpected response cu %0d id %0d kind %0d", xrsp_cu, xrsp.id, xrsp.kind));
       return;
     end
     exp = expected[key];
     expected.delete(key);
+    if (exp.acquire_type) acquires_out[xrsp_cu]--;
     check_memory(exp);
     seen_data[key]   = xrsp.data;
     last_rsp_latency = cycle - exp.accept_cycle + 1;
@@ -489,7 +571,7 @@ module tb_rz_l2_bank;
            ));
     end else if (xrsp.bank != BankIdW'(BankIndex)) begin
       fail("wrong bank field");
-    end else if (xrsp.inval != exp.inval) begin
+    end else if (xrsp.inval != exp.inval && !exp.inval_free) begin
       fail($sformatf("cu %0d id %0d inval %0b", xrsp_cu, xrsp.id, xrsp.inval));
     end else if (xrsp.err) begin
       if (!exp.err && !exp.err_allowed) fail($sformatf("cu %0d id %0d error", xrsp_cu, xrsp.id));
@@ -560,7 +642,9 @@ module tb_rz_l2_bank;
           for (int unsigned k = 0; k < NumCu && !found; k++) begin
             pick = (rr_cu + k) % NumCu;
             q = queue_of(pick, rz_lane_e'(lane));
-            if (pending[q].size() != 0 && !in_pipe[q]) begin
+            if (pending[q].size() != 0 && !in_pipe[q] && !(acquire_kind(
+                    pending[q][0]
+                ) && acquires_out[pick] >= SyncSlots)) begin
               found = 1'b1;
               xreq_valid <= 1'b1;
               xreq <= pending[q][0];
@@ -601,8 +685,10 @@ module tb_rz_l2_bank;
       credit_normal[c] <= rst_n && (slots_used[c] < CreditDepth) &&
           ($urandom_range(99) < credit_pct);
     end
-    credit_reserved <= '0;
-    mem_drain_done  <= rst_n && drain_pulse;
+    for (int unsigned c = 0; c < NumCu; c++) begin
+      credit_reserved[c] <= rst_n && !command_slot[c] && ($urandom_range(99) < credit_pct);
+    end
+    mem_drain_done <= rst_n && drain_pulse;
     drain_pulse = 1'b0;
     rd_ready <= rst_n && ($urandom_range(99) < rd_ready_pct);
     wb_ready <= rst_n && ($urandom_range(99) < wb_ready_pct);
@@ -651,9 +737,18 @@ module tb_rz_l2_bank;
       for (int unsigned c = 0; c < NumCu; c++) begin
         if (slots_used[c] != 0 && $urandom_range(99) < 60) slots_used[c]--;
       end
+      for (int unsigned c = 0; c < NumCu; c++) begin
+        if (command_slot[c] && $urandom_range(99) < 40) command_slot[c] = 1'b0;
+      end
       if (xrsp_valid) begin
         check_response();
-        slots_used[xrsp_cu]++;
+        if (xrsp_lane == RZ_LANE_NORMAL) slots_used[xrsp_cu]++;
+      end
+      for (int i = int'(answers.size()) - 1; i >= 0; i--) begin
+        if (answers[i].due <= cycle) begin
+          drain_done(answers[i].cu);
+          answers.delete(i);
+        end
       end
 
       // Memory side
@@ -737,7 +832,7 @@ module tb_rz_l2_bank;
     for (int unsigned q = 0; q < Queues; q++) begin
       if (pending[q].size() != 0 || in_pipe[q]) return 1'b0;
     end
-    return expected.size() == 0;
+    return (expected.size() == 0) && (answers.size() == 0);
   endfunction
 
   task automatic run_until_idle(string name, longint unsigned limit = 400000);
@@ -804,11 +899,10 @@ module tb_rz_l2_bank;
           if ($urandom_range(49) == 0) offset = offset + 2;
           if ($urandom_range(49) == 0) amo = rz_amo_e'(9 + $urandom_range(6));
           atomic(cu, line, offset, amo, size64, {$urandom, $urandom}, ($urandom_range(1
-                 ) ? {$urandom, $urandom} : 64'h0), rz_order_e'($urandom_range(3)));
-        end else if (kind < 98) begin
-          fence(cu);
+                 ) ? {$urandom, $urandom} : 64'h0), rz_order_e'($urandom_range(3)), $urandom_range(1
+                 ) ? RZ_SCOPE_WG : RZ_SCOPE_AGENT);
         end else begin
-          drain_done(cu);
+          fence(cu);
         end
       end
     end
@@ -824,8 +918,13 @@ module tb_rz_l2_bank;
     atomic(3, line, 0, RZ_AMO_ADD, 1'b1, 64'd5);
     atomic(4, line, 8, RZ_AMO_ADD, 1'b0, 64'd7, 64'd0, RZ_ORD_ACQUIRE);
     fence(5);
-    drain_done(6);
     run_until_idle("smoke");
+    // A wg release by CU 6 and an acquire of it by CU 5 make one promotion
+    atomic(6, line, 16, RZ_AMO_STORE, 1'b0, 64'd1, 64'd0, RZ_ORD_RELEASE, RZ_SCOPE_WG);
+    run_until_idle("smoke release");
+    atomic(5, line, 16, RZ_AMO_LOAD, 1'b0, 64'd0, 64'd0, RZ_ORD_ACQUIRE, RZ_SCOPE_WG);
+    run_until_idle("smoke acquire");
+    if (commands != 1) fail($sformatf("%0d drain commands for one promotion", commands));
     read_back("smoke");
   endtask
 
@@ -1160,7 +1259,13 @@ module tb_rz_l2_bank;
     wb_acked = 0;
     foreach (mem[line]) acked[line] = mem[line];
     foreach (mshr_busy[i]) mshr_busy[i] = 1'b0;
-    for (int unsigned c = 0; c < NumCu; c++) slots_used[c] = 0;
+    for (int unsigned c = 0; c < NumCu; c++) begin
+      slots_used[c]   = 0;
+      acquires_out[c] = 0;
+      command_slot[c] = 1'b0;
+    end
+    answers.delete();
+    stale_cus.delete();
     gold.delete();
     foreach (mem[line]) gold[line] = mem[line];
     // First cycle out of reset
@@ -1402,6 +1507,8 @@ module tb_rz_l2_bank;
     for (int unsigned c = 0; c < NumCu; c++) begin
       next_id[c] = 0;
       slots_used[c] = 0;
+      acquires_out[c] = 0;
+      command_slot[c] = 1'b0;
     end
     for (int unsigned q = 0; q < Queues; q++) in_pipe[q] = 1'b0;
     foreach (mshr_busy[i]) mshr_busy[i] = 1'b0;
@@ -1441,6 +1548,7 @@ module tb_rz_l2_bank;
     if (commits == 0) fail("nothing committed");
     $display("INFO %s: %0d commits, %0d retries, %0d responses, %0d reads, %0d write-backs",
              test_name, commits, retries, responses, mem_reads, mem_wbs);
+    $display("INFO %s: %0d drain commands", test_name, commands);
     if (errors == 0) $display("PASS l2/%s", test_name);
     else $display("FAIL l2/%s (%0d errors)", test_name, errors);
     $finish;

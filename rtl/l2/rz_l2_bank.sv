@@ -7,7 +7,9 @@
 // from the accesses ahead of them. One that cannot commit is answered with
 // retry and stays at its crosspoint head. System-scope fences and atomics
 // hand their response to the walk engine, which writes back, drains the
-// memory port and then answers.
+// memory port and then answers. The scope-mismatch detector slice is read
+// beside the tags and updated in D. Responses it parks leave later through
+// the response queue, and its drain commands take the reserved lane.
 module rz_l2_bank
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -179,6 +181,20 @@ module rz_l2_bank
   l2_line_t   [      L2Ways-1:0] walk_lines;
   logic                          park_valid;
   logic       [       WordW-1:0] park_old;
+  l2_det_t                       walk_det;
+
+  // Detector signals
+  logic                          det_advance;
+  l2_req_t                       t_req;
+  logic                          park_room;
+  logic                          det_rsp_valid;
+  logic                          det_rsp_ready;
+  logic       [       CuIdW-1:0] det_rsp_cu;
+  xrsp_t                         det_rsp;
+  l2_det_t                       m_det;
+  logic                          det_park_valid;
+  logic       [  L2DetSlotW-1:0] det_park_slot;
+  logic       [       WordW-1:0] det_park_data;
 
   // Tag stage and D register
   logic       [   LineAddrW-1:0] t_line;
@@ -255,6 +271,11 @@ module rz_l2_bank
       .rsp_count_i     (rsp_count),
       .rsp_cu_count_i  (rsp_cu_count),
       .retire_count_i  (retire_count),
+      .park_rsp_i      (det_rsp_valid),
+      .park_cu_i       (det_rsp_cu),
+      .park_room_o     (park_room),
+      .det_advance_o   (det_advance),
+      .t_req_o         (t_req),
       .t_line_o        (t_line),
       .t_set_o         (t_set),
       .lookup_tags_o   (lookup_tags),
@@ -388,6 +409,100 @@ module rz_l2_bank
 
   assign d_fill = d_valid && (d_src == L2_SRC_FILL);
   assign d_fill_install = d_fill && d_fill_last && !fill_failed;
+
+  // Scope-mismatch detector slice
+  localparam int unsigned DetSlotW = rz_clog2(Cfg.num_cu * Cfg.sync_slots);
+  localparam int unsigned CmdIdxW = (NumCu > 1) ? $clog2(NumCu) : 1;
+
+  if (DetSlotW > L2DetSlotW) begin : g_bad_slots
+    $error("rz_l2_bank: num_cu * sync_slots does not fit the parked slot field");
+  end
+
+  logic                   det_perform;
+  logic                   det_park;
+  logic    [DetSlotW-1:0] det_slot;
+  logic                   det_inval;
+  l2_det_t                d_det;
+  logic    [   NumCu-1:0] cmd_valid;
+  logic    [   NumCu-1:0] cmd_grant;
+  logic                   cmd_send;
+  logic    [ CmdIdxW-1:0] cmd_index;
+  logic                   queue_valid;
+  xrsp_t                  queue_rsp;
+  logic    [   CuIdW-1:0] queue_cu;
+
+  // A system-scope fence performs when its walk has finished, not when it
+  // starts the walk, so its drain wait follows the write-back.
+  always_comb begin
+    det_perform = dec_rsp_atomic;
+    if (d_valid && (d_req.kind == RZ_XREQ_FENCE)) begin
+      det_perform = (dec_commit && !dec_walk_fence) || (d_src == L2_SRC_FINISH);
+    end else if (d_valid && (d_req.kind == RZ_XREQ_DRAIN_DONE)) begin
+      det_perform = dec_commit;
+    end
+  end
+
+  // A system-scope atomic met the detector at its replay, and the walk
+  // engine kept the outcome until it answers.
+  always_comb begin
+    d_det       = '0;
+    d_det.park  = det_park && det_perform;
+    d_det.slot  = L2DetSlotW'(det_slot);
+    d_det.inval = det_inval;
+    if ((d_src == L2_SRC_FINISH) && (d_req.kind == RZ_XREQ_ATOMIC)) d_det = walk_det;
+  end
+
+  assign det_rsp_ready = park_room;
+
+  rz_scope_detector #(
+      .Cfg      (Cfg),
+      .BankIndex(BankIndex),
+      .xrsp_t   (xrsp_t)
+  ) u_detector (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .t_advance_i      (det_advance),
+      .t_kind_i         (t_req.kind),
+      .t_cu_i           (t_req.cu),
+      .t_addr_i         (t_req.addr),
+      .t_size64_i       (t_req.size64),
+      .t_amo_i          (t_req.amo),
+      .t_order_i        (t_req.order),
+      .t_scope_i        (t_req.scope),
+      .d_perform_i      (det_perform),
+      .d_id_i           (d_req.id),
+      .d_park_o         (det_park),
+      .d_slot_o         (det_slot),
+      .d_inval_o        (det_inval),
+      .park_valid_i     (det_park_valid),
+      .park_slot_i      (DetSlotW'(det_park_slot)),
+      .park_data_i      (det_park_data),
+      .rsp_valid_o      (det_rsp_valid),
+      .rsp_ready_i      (det_rsp_ready),
+      .rsp_cu_o         (det_rsp_cu),
+      .rsp_o            (det_rsp),
+      .cmd_valid_o      (cmd_valid),
+      .cmd_ready_i      (cmd_grant),
+      // The event counters live in the control block and are not built yet
+      /* verilator lint_off PINCONNECTEMPTY */
+      .event_promotion_o(),
+      .event_drain_cmd_o(),
+      .event_evict_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Drain commands, one per cycle to a CU with a reserved-lane credit
+  rz_rr_arb #(
+      .N(NumCu)
+  ) u_cmd_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (cmd_valid & xrsp_credit_reserved_i & {NumCu{enable_q}}),
+      .advance_i    (cmd_send),
+      .grant_o      (cmd_grant),
+      .grant_idx_o  (cmd_index),
+      .grant_valid_o(cmd_send)
+  );
 
   // Line state
   always_comb begin
@@ -545,6 +660,7 @@ module rz_l2_bank
       .evict_mask_i     (dec_evict_mask),
       .evict_line_i     (dec_evict_line),
       .err_pulse_i      (dec_err_pulse),
+      .det_i            (d_det),
       .valid_o          (m_valid),
       .req_o            (m_req),
       .set_o            (m_set),
@@ -557,6 +673,7 @@ module rz_l2_bank
       .evict_late_o     (m_evict_late),
       .evict_mask_o     (m_evict_mask),
       .evict_line_o     (m_evict_line),
+      .det_o            (m_det),
       .row_tag_write_o  (row_tag_write),
       .row_dirty_write_o(row_dirty_write),
       .row_dirty_read_o (row_dirty_read),
@@ -592,6 +709,7 @@ module rz_l2_bank
       .m_evict_line_i  (m_evict_line),
       .read_line_i     (read_line),
       .late_dirty_row_i(late_dirty_row),
+      .m_det_i         (m_det),
       .m_rsp_valid_o   (m_rsp_valid),
       .m_rsp_o         (m_rsp),
       .a_rsp_valid_o   (a_rsp_valid),
@@ -600,6 +718,9 @@ module rz_l2_bank
       .a_writer_o      (a_writer),
       .park_valid_o    (park_valid),
       .park_old_o      (park_old),
+      .det_park_valid_o(det_park_valid),
+      .det_park_slot_o (det_park_slot),
+      .det_park_data_o (det_park_data),
       .wb_push_o       (wb_push),
       .wb_line_o       (wb_push_line),
       .wb_data_o       (wb_push_data),
@@ -615,24 +736,42 @@ module rz_l2_bank
       .Depth (RspDepth),
       .xrsp_t(xrsp_t)
   ) u_rsp_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .enable_i      (enable_q),
-      .push_old_i    (a_rsp_valid),
-      .push_old_cu_i (a_rsp_cu),
-      .push_old_rsp_i(a_rsp),
-      .push_new_i    (m_rsp_valid),
-      .push_new_cu_i (m_req.cu),
-      .push_new_rsp_i(m_rsp),
-      .xrsp_valid_o  (xrsp_valid_o),
-      .xrsp_o        (xrsp_o),
-      .xrsp_cu_o     (xrsp_cu_o),
-      .credit_i      (xrsp_credit_normal_i),
-      .count_o       (rsp_count),
-      .cu_count_o    (rsp_cu_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_q),
+      .push_old_i     (a_rsp_valid),
+      .push_old_cu_i  (a_rsp_cu),
+      .push_old_rsp_i (a_rsp),
+      .push_new_i     (m_rsp_valid),
+      .push_new_cu_i  (m_req.cu),
+      .push_new_rsp_i (m_rsp),
+      .push_park_i    (det_rsp_valid && det_rsp_ready),
+      .push_park_cu_i (det_rsp_cu),
+      .push_park_rsp_i(det_rsp),
+      .hold_i         (cmd_send),
+      .xrsp_valid_o   (queue_valid),
+      .xrsp_o         (queue_rsp),
+      .xrsp_cu_o      (queue_cu),
+      .credit_i       (xrsp_credit_normal_i),
+      .count_o        (rsp_count),
+      .cu_count_o     (rsp_cu_count)
   );
 
-  assign xrsp_lane_o = RZ_LANE_NORMAL;
+  // Drain commands go ahead of the queue, one per cycle, on the reserved lane
+  always_comb begin
+    xrsp_valid_o = queue_valid;
+    xrsp_o       = queue_rsp;
+    xrsp_cu_o    = queue_cu;
+    xrsp_lane_o  = RZ_LANE_NORMAL;
+    if (cmd_send) begin
+      xrsp_valid_o = 1'b1;
+      xrsp_o       = '0;
+      xrsp_o.kind  = RZ_XRSP_DRAIN_CMD;
+      xrsp_o.bank  = BankIdW'(BankIndex);
+      xrsp_cu_o    = CuIdW'(cmd_index);
+      xrsp_lane_o  = RZ_LANE_RESERVED;
+    end
+  end
 
   // Write-backs leave from A
   logic [  WbDepth-1:0] wb_entry_valid;
@@ -669,8 +808,9 @@ module rz_l2_bank
   // Walk engine
   logic d_sys_replay;
 
-  assign d_sys_replay = d_valid && (d_src == L2_SRC_REPLAY) && d_req.system &&
-      (d_req.kind == RZ_XREQ_ATOMIC);
+  assign d_sys_replay = d_valid && (d_src == L2_SRC_REPLAY) && l2_scope_system(
+      d_req.scope
+  ) && (d_req.kind == RZ_XREQ_ATOMIC);
 
   rz_l2_walk #(
       .BankIndex(BankIndex),
@@ -686,6 +826,7 @@ module rz_l2_bank
       .replay_err_i (d_err),
       .replay_set_i (d_set),
       .replay_way_i (d_way),
+      .replay_det_i (d_det),
       .visit_done_i (d_valid && (d_src == L2_SRC_WALK)),
       .visit_retry_i(dec_walk_retry),
       .visit_way_i  (d_way),
@@ -704,11 +845,12 @@ module rz_l2_bank
       .drain_req_o  (mem_drain_req_o),
       .drain_done_i (mem_drain_done_i),
       .busy_o       (walk_busy),
-      .invalidate_o (walk_invalidate)
+      .invalidate_o (walk_invalidate),
+      .det_o        (walk_det)
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{xrsp_credit_reserved_i, fill_line};
+  assign unused_inputs = ^{fill_line, t_req.lane, t_req.id, t_req.mask, t_req.data, det_park_slot};
 
 `ifndef SYNTHESIS
   localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
@@ -855,6 +997,16 @@ module rz_l2_bank
   alloc_way_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_alloc || dec_tag_write |-> !d_lines[dec_way].pending);
+  command_with_credit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_send |-> $onehot(
+      cmd_grant
+  ) && ((cmd_grant & xrsp_credit_reserved_i) != '0));
+  detector_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_detector.d_valid_q |-> d_valid && (d_src != L2_SRC_FILL) && (d_req.cu == u_detector.d_cu_q));
+  park_only_performed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid && d_det.park && (d_src != L2_SRC_FINISH) |-> det_perform && u_detector.d_valid_q);
   replay_hits_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       d_valid && (d_src == L2_SRC_REPLAY) && !d_err |->

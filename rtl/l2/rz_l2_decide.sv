@@ -191,18 +191,19 @@ module rz_l2_decide
   logic                      dec_walk_drop;
   logic                      dec_walk_fence;
   logic                      dec_walk_atomic;
+  logic                      d_system;
   logic                      sys_fence;
   logic                      sys_atomic;
   logic      [LineBytes-1:0] base_mask;
   l2_state_e                 way_state;
 
-  assign way_state = lines_i[dec_way].state;
-  assign base_mask = l2_state_dirty(way_state) ? dirty_row_i[dec_way] : '0;
+  assign way_state  = lines_i[dec_way].state;
+  assign base_mask  = l2_state_dirty(way_state) ? dirty_row_i[dec_way] : '0;
 
   // Relaxed fences have nothing to wait for, even at system scope
-  assign sys_fence = (req_i.kind == RZ_XREQ_FENCE) && req_i.system &&
-      (req_i.order != RZ_ORD_RELAXED);
-  assign sys_atomic = d_atomic && req_i.system;
+  assign d_system   = l2_scope_system(req_i.scope);
+  assign sys_fence  = (req_i.kind == RZ_XREQ_FENCE) && d_system && (req_i.order != RZ_ORD_RELAXED);
+  assign sys_atomic = d_atomic && d_system;
 
   always_comb begin
     dec_retry       = 1'b0;

@@ -2,7 +2,8 @@
 // atomic unit and write merge, and the W stage that hands merged lines to the
 // retire buffer. The line read for an M-stage access is replaced by a newer
 // copy of the same way still in A or W, so same-line writes and atomics can
-// follow each other every cycle.
+// follow each other every cycle. Responses the detector parks are not pushed,
+// and a parked atomic hands its old value to the detector from A instead.
 module rz_l2_exec_stage
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -28,6 +29,7 @@ module rz_l2_exec_stage
     input logic    [LineAddrW-1:0]                m_evict_line_i,
     input logic    [    LineW-1:0]                read_line_i,
     input logic    [   L2Ways-1:0][LineBytes-1:0] late_dirty_row_i,
+    input l2_det_t                                m_det_i,
 
     // Responses, the M stage's and the older A stage's
     output logic              m_rsp_valid_o,
@@ -40,6 +42,11 @@ module rz_l2_exec_stage
     // Old value of a system-scope atomic, held until its write-through ends
     output logic             park_valid_o,
     output logic [WordW-1:0] park_old_o,
+
+    // Old value of an atomic whose response the detector parked
+    output logic                  det_park_valid_o,
+    output logic [L2DetSlotW-1:0] det_park_slot_o,
+    output logic [     WordW-1:0] det_park_data_o,
 
     // Write-back of a victim
     output logic                 wb_push_o,
@@ -67,6 +74,8 @@ module rz_l2_exec_stage
   logic                    a_evict_late_q;
   logic    [LineBytes-1:0] a_evict_mask_q;
   logic    [LineAddrW-1:0] a_evict_line_q;
+  l2_det_t                 a_det_q;
+  logic                    a_handover_q;
 
   logic                    w_valid_q;
   logic    [   L2SetW-1:0] w_set_q;
@@ -102,7 +111,10 @@ module rz_l2_exec_stage
         m_rsp_o.err  = 1'b1;
       end
       L2_RSP_WRITE_ACK: m_rsp_o.kind = RZ_XRSP_WRITE_ACK;
-      L2_RSP_FENCE: m_rsp_o.kind = RZ_XRSP_FENCE;
+      L2_RSP_FENCE: begin
+        m_rsp_o.kind  = RZ_XRSP_FENCE;
+        m_rsp_o.inval = m_det_i.inval;
+      end
       L2_RSP_ATOMIC_ERR: begin
         m_rsp_o.kind  = RZ_XRSP_ATOMIC;
         m_rsp_o.err   = 1'b1;
@@ -112,16 +124,23 @@ module rz_l2_exec_stage
         if (m_req_i.kind == RZ_XREQ_ATOMIC) begin
           m_rsp_o.kind = RZ_XRSP_ATOMIC;
           m_rsp_o.data[WordW-1:0] = m_req_i.data[WordW-1:0];
-          m_rsp_o.inval = l2_order_acquire(m_req_i.order);
         end else begin
           m_rsp_o.kind = RZ_XRSP_FENCE;
         end
+        m_rsp_o.inval = m_det_i.inval;
       end
       default: m_rsp_o.kind = RZ_XRSP_READ;
     endcase
   end
 
-  assign m_rsp_valid_o = m_valid_i && (m_rsp_i != L2_RSP_NONE);
+  assign m_rsp_valid_o = m_valid_i && (m_rsp_i != L2_RSP_NONE) && !m_det_i.park;
+
+  // A system-scope atomic answered by the walk engine goes on to A when its
+  // response is parked, so old values reach the detector from one stage.
+  logic m_handover;
+
+  assign m_handover = m_valid_i && (m_rsp_i == L2_RSP_PARKED) && m_det_i.park &&
+      (m_req_i.kind == RZ_XREQ_ATOMIC);
 
   // A stage register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,8 +153,10 @@ module rz_l2_exec_stage
       a_writes_line_q <= 1'b0;
       a_evict_q       <= 1'b0;
       a_evict_late_q  <= 1'b0;
+      a_det_q         <= '0;
+      a_handover_q    <= 1'b0;
     end else begin
-      a_valid_q       <= m_valid_i && ((m_op_i != L2_OP_NONE) || m_evict_i);
+      a_valid_q       <= m_valid_i && ((m_op_i != L2_OP_NONE) || m_evict_i || m_handover);
       a_set_q         <= m_set_i;
       a_way_q         <= m_way_i;
       a_op_q          <= m_op_i;
@@ -143,6 +164,8 @@ module rz_l2_exec_stage
       a_writes_line_q <= m_writes_line_i;
       a_evict_q       <= m_evict_i;
       a_evict_late_q  <= m_evict_late_i;
+      a_det_q         <= m_det_i;
+      a_handover_q    <= m_handover;
     end
   end
 
@@ -185,12 +208,22 @@ module rz_l2_exec_stage
     a_rsp_o.kind            = RZ_XRSP_ATOMIC;
     a_rsp_o.bank            = BankIdW'(BankIndex);
     a_rsp_o.id              = a_req_q.id;
-    a_rsp_o.inval           = l2_order_acquire(a_req_q.order);
+    a_rsp_o.inval           = a_det_q.inval;
     a_rsp_o.data[WordW-1:0] = atomic_old;
   end
 
-  assign a_rsp_valid_o = a_valid_q && a_rsp_atomic_q && !a_req_q.system;
-  assign park_valid_o = a_valid_q && a_rsp_atomic_q && a_req_q.system;
+  logic a_system;
+
+  assign a_system = l2_scope_system(a_req_q.scope);
+  assign a_rsp_valid_o = a_valid_q && a_rsp_atomic_q && !a_system && !a_det_q.park;
+  assign park_valid_o = a_valid_q && a_rsp_atomic_q && a_system;
+
+  // Parked atomics. A system-scope one was performed earlier and carries its
+  // old value in the request.
+  assign det_park_valid_o = a_valid_q && a_det_q.park &&
+      ((a_rsp_atomic_q && !a_system) || a_handover_q);
+  assign det_park_slot_o = a_det_q.slot;
+  assign det_park_data_o = a_handover_q ? a_req_q.data[WordW-1:0] : atomic_old;
   assign park_old_o = atomic_old;
   assign a_rsp_cu_o = a_req_q.cu;
   assign a_writer_o = a_valid_q && a_writes_line_q;
@@ -224,7 +257,7 @@ module rz_l2_exec_stage
   assign w_line_o  = w_line_q;
 
   logic unused_req;
-  assign unused_req = ^{a_req_q.kind, a_req_q.lane};
+  assign unused_req = ^{a_req_q.kind, a_req_q.lane, a_req_q.order};
 
 `ifndef SYNTHESIS
   // The tag stage keeps reads one cycle behind a same-set writer
@@ -234,6 +267,12 @@ module rz_l2_exec_stage
   writer_has_op_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       a_valid_q && a_writes_line_q |-> a_op_q != L2_OP_NONE);
+  parked_not_pushed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      det_park_valid_o |-> !a_rsp_valid_o && !park_valid_o);
+  handover_no_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_handover_q |-> (a_op_q == L2_OP_NONE) && !a_writes_line_q && !a_evict_q);
   one_response_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_valid_i && m_rsp_atomic_i |-> m_rsp_i == L2_RSP_NONE);

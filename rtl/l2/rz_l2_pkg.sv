@@ -70,8 +70,18 @@ package rz_l2_pkg;
     rz_amo_e              amo;
     logic                 size64;
     rz_order_e            order;
-    logic                 system;
+    rz_scope_e            scope;
   } l2_req_t;
+
+  // Promotion buffer entries, enough for MaxCu CUs with four sync slots each
+  localparam int unsigned L2DetSlotW = 6;
+
+  // Detector outcome of an access, carried from D to the stage that answers
+  typedef struct packed {
+    logic                  park;
+    logic [L2DetSlotW-1:0] slot;
+    logic                  inval;
+  } l2_det_t;
 
   // Bytes of the word at addr[5:2] (4 bytes) or addr[5:3] (8 bytes)
   function automatic logic [LineBytes-1:0] l2_word_mask(logic [OffsetW-1:2] word, logic size64);

@@ -35,6 +35,7 @@ module rz_l2_row_stage
     input logic    [LineBytes-1:0]                evict_mask_i,
     input logic    [LineAddrW-1:0]                evict_line_i,
     input logic                                   err_pulse_i,
+    input l2_det_t                                det_i,
 
     // M stage
     output logic                    valid_o,
@@ -49,6 +50,7 @@ module rz_l2_row_stage
     output logic                    evict_late_o,
     output logic    [LineBytes-1:0] evict_mask_o,
     output logic    [LineAddrW-1:0] evict_line_o,
+    output l2_det_t                 det_o,
 
     // Row port
     output logic                             row_tag_write_o,
@@ -92,6 +94,7 @@ module rz_l2_row_stage
   logic       [LineBytes-1:0] m_evict_mask_q;
   logic       [LineAddrW-1:0] m_evict_line_q;
   logic                       m_err_pulse_q;
+  l2_det_t                    m_det_q;
 
   // Rows after this access
   tag_row_t                   next_tag_row;
@@ -121,6 +124,7 @@ module rz_l2_row_stage
       m_evict_q       <= 1'b0;
       m_evict_late_q  <= 1'b0;
       m_err_pulse_q   <= 1'b0;
+      m_det_q         <= '0;
     end else begin
       m_valid_q       <= load_i;
       m_src_q         <= src_i;
@@ -137,6 +141,7 @@ module rz_l2_row_stage
       m_evict_q       <= evict_i;
       m_evict_late_q  <= evict_late_i;
       m_err_pulse_q   <= err_pulse_i;
+      m_det_q         <= det_i;
     end
   end
 
@@ -163,6 +168,7 @@ module rz_l2_row_stage
   assign evict_late_o = m_evict_late_q;
   assign evict_mask_o = m_evict_mask_q;
   assign evict_line_o = m_evict_line_q;
+  assign det_o = m_det_q;
 
   assign row_tag_write_o = m_valid_q && m_tag_write_q;
   assign row_dirty_write_o = m_valid_q && m_dirty_write_q;

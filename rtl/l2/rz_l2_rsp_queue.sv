@@ -1,7 +1,8 @@
 // Response queue of the L2 bank with per-CU selection. Responses enter from
-// two pipeline stages in one cycle and leave one per cycle, the oldest entry
-// whose CU has a normal-lane credit first, so a CU without credits does not
-// hold up the others. Entries keep their order within a CU.
+// two pipeline stages and the detector's promotion buffer in one cycle and
+// leave one per cycle, the oldest entry whose CU has a normal-lane credit
+// first, so a CU without credits does not hold up the others. Entries keep
+// their order within a CU, and a parked response is the youngest of its cycle.
 module rz_l2_rsp_queue
   import rz_pkg::*;
 #(
@@ -22,6 +23,14 @@ module rz_l2_rsp_queue
     input logic  [CuIdW-1:0] push_new_cu_i,
     input xrsp_t             push_new_rsp_i,
 
+    // Parked response released by the detector
+    input logic              push_park_i,
+    input logic  [CuIdW-1:0] push_park_cu_i,
+    input xrsp_t             push_park_rsp_i,
+
+    // The port carries a drain command this cycle
+    input logic hold_i,
+
     // Response network
     output logic              xrsp_valid_o,
     output xrsp_t             xrsp_o,
@@ -37,10 +46,10 @@ module rz_l2_rsp_queue
   localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
 
   logic  [ Depth-1:0] valid_q;
-  logic  [ CuIdW-1:0] cu_q           [Depth];
-  xrsp_t              rsp_q          [Depth];
+  logic  [ CuIdW-1:0] cu_q            [Depth];
+  xrsp_t              rsp_q           [Depth];
   // older_q[i][j] is set when entry i arrived before entry j
-  logic  [ Depth-1:0] older_q        [Depth];
+  logic  [ Depth-1:0] older_q         [Depth];
   logic  [ Depth-1:0] eligible;
   logic  [ Depth-1:0] select;
   logic  [IndexW-1:0] select_index;
@@ -49,6 +58,8 @@ module rz_l2_rsp_queue
   logic  [IndexW-1:0] old_free_index;
   logic               new_free_found;
   logic  [IndexW-1:0] new_free_index;
+  logic               park_free_found;
+  logic  [IndexW-1:0] park_free_index;
 
   // Eligible entries and the oldest among them
   always_comb begin
@@ -67,12 +78,13 @@ module rz_l2_rsp_queue
     end
   end
 
-  assign pop = enable_i && (eligible != '0);
+  assign pop = enable_i && !hold_i && (eligible != '0);
   assign xrsp_valid_o = pop;
   assign xrsp_o = rsp_q[select_index];
   assign xrsp_cu_o = cu_q[select_index];
 
-  // Free slots, lowest for the older push and highest for the younger
+  // Free slots, lowest for the older push, highest for the younger and the
+  // next highest for the parked one
   always_comb begin
     old_free_found = 1'b0;
     old_free_index = '0;
@@ -88,6 +100,15 @@ module rz_l2_rsp_queue
       if (!valid_q[i] && !(push_old_i && old_free_index == IndexW'(i))) begin
         new_free_found = 1'b1;
         new_free_index = IndexW'(i);
+      end
+    end
+    park_free_found = 1'b0;
+    park_free_index = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (!valid_q[i] && !(push_old_i && old_free_index == IndexW'(i)) &&
+          !(push_new_i && new_free_index == IndexW'(i))) begin
+        park_free_found = 1'b1;
+        park_free_index = IndexW'(i);
       end
     end
   end
@@ -112,6 +133,15 @@ module rz_l2_rsp_queue
         end
         older_q[new_free_index] <= '0;
       end
+      if (push_park_i) begin
+        valid_q[park_free_index] <= 1'b1;
+        for (int unsigned i = 0; i < Depth; i++) begin
+          older_q[i][park_free_index] <= valid_q[i] ||
+              (push_old_i && old_free_index == IndexW'(i)) ||
+              (push_new_i && new_free_index == IndexW'(i));
+        end
+        older_q[park_free_index] <= '0;
+      end
     end
   end
 
@@ -124,6 +154,10 @@ module rz_l2_rsp_queue
     if (push_new_i) begin
       cu_q[new_free_index]  <= push_new_cu_i;
       rsp_q[new_free_index] <= push_new_rsp_i;
+    end
+    if (push_park_i) begin
+      cu_q[park_free_index]  <= push_park_cu_i;
+      rsp_q[park_free_index] <= push_park_rsp_i;
     end
   end
 
@@ -144,6 +178,8 @@ module rz_l2_rsp_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_old_i |-> old_free_found);
   new_push_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_new_i |-> new_free_found);
+  park_push_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_park_i |-> park_free_found);
   one_selected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select));
   send_with_credit_a :

@@ -83,6 +83,15 @@ module rz_l2_tag_stage
     input logic [   RspCountW-1:0] rsp_cu_count_i  [NumCu],
     input logic [RetireCountW-1:0] retire_count_i,
 
+    // Parked response offered by the detector
+    input  logic             park_rsp_i,
+    input  logic [CuIdW-1:0] park_cu_i,
+    output logic             park_room_o,
+
+    // Access in T as the detector sees it
+    output logic    det_advance_o,
+    output l2_req_t t_req_o,
+
     // Lookups in T
     output logic [LineAddrW-1:0] t_line_o,
     output logic [   L2SetW-1:0] t_set_o,
@@ -194,7 +203,7 @@ module rz_l2_tag_stage
     xreq_req.amo    = xreq_i.amo;
     xreq_req.size64 = xreq_i.size64;
     xreq_req.order  = xreq_i.order;
-    xreq_req.system = l2_scope_system(xreq_i.scope);
+    xreq_req.scope  = xreq_i.scope;
   end
 
   assign t_free_next = !t_valid_q || t_advance;
@@ -259,17 +268,29 @@ module rz_l2_tag_stage
   // Response queue occupancy
   logic [RspCountW-1:0] rsp_inflight;
   logic [RspCountW-1:0] rsp_cu_inflight;
+  logic [RspCountW-1:0] park_cu_inflight;
   logic                 pool_short;
   logic                 cu_short;
+  logic [      CuW-1:0] park_cu;
+
+  assign park_cu = park_cu_i[CuW-1:0];
 
   always_comb begin
     rsp_inflight = RspCountW'(d_valid_q && d_may_rsp_q) + RspCountW'(m_rsp_i) + RspCountW'(a_rsp_i);
     rsp_cu_inflight = RspCountW'(d_valid_q && d_may_rsp_q && (d_req_q.cu == t_req_q.cu)) +
         RspCountW'(m_rsp_i && (m_cu_i == t_req_q.cu)) + RspCountW'(a_rsp_i && (a_cu_i == t_req_q.cu));
+    park_cu_inflight = RspCountW'(d_valid_q && d_may_rsp_q && (d_req_q.cu == park_cu_i)) +
+        RspCountW'(m_rsp_i && (m_cu_i == park_cu_i)) + RspCountW'(a_rsp_i && (a_cu_i == park_cu_i));
   end
 
-  assign pool_short = t_may_rsp && ((32'(rsp_count_i) + 32'(rsp_inflight)) >= RspDepth);
-  assign cu_short = t_may_rsp && ((32'(rsp_cu_count_i[t_cu]) + 32'(rsp_cu_inflight)) >= RspCuLimit);
+  // A parked response on offer holds a slot against the access in T, so the
+  // queue has room for it and for every access already past T.
+  assign pool_short = t_may_rsp &&
+      ((32'(rsp_count_i) + 32'(rsp_inflight) + 32'(park_rsp_i)) >= RspDepth);
+  assign cu_short = t_may_rsp && ((32'(rsp_cu_count_i[t_cu]) + 32'(rsp_cu_inflight) +
+      32'(park_rsp_i && (park_cu_i == t_req_q.cu))) >= RspCuLimit);
+  assign park_room_o = ((32'(rsp_count_i) + 32'(rsp_inflight)) < RspDepth) &&
+      ((32'(rsp_cu_count_i[park_cu]) + 32'(park_cu_inflight)) < RspCuLimit);
 
   // Row source
   logic tags_bypass;
@@ -395,6 +416,12 @@ module rz_l2_tag_stage
     if (fill_valid_q) d_fill_data_q <= fill_data_q;
     else if (t_advance) d_req_q <= t_req_q;
   end
+
+  // Fills and walk visits never reach the detector. A walk finish does when
+  // it answers a system-scope fence, which waits for drains after its walk.
+  assign det_advance_o = t_advance && ((t_src_q == L2_SRC_XREQ) || (t_src_q == L2_SRC_REPLAY) ||
+      ((t_src_q == L2_SRC_FINISH) && (t_req_q.kind == RZ_XREQ_FENCE)));
+  assign t_req_o = t_req_q;
 
   // Outputs
   assign t_line_o = t_line;

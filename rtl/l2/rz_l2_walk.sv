@@ -24,6 +24,7 @@ module rz_l2_walk
     input logic                 replay_err_i,
     input logic    [L2SetW-1:0] replay_set_i,
     input logic    [L2WayW-1:0] replay_way_i,
+    input l2_det_t              replay_det_i,
     input logic                 visit_done_i,
     input logic                 visit_retry_i,
     input logic    [L2WayW-1:0] visit_way_i,
@@ -52,8 +53,10 @@ module rz_l2_walk
     output logic drain_req_o,
     input  logic drain_done_i,
 
-    output logic busy_o,
-    output logic invalidate_o
+    output logic    busy_o,
+    output logic    invalidate_o,
+    // Detector outcome of the atomic being answered
+    output l2_det_t det_o
 );
 
   localparam int unsigned SettleCycles = 3;
@@ -73,6 +76,7 @@ module rz_l2_walk
   logic                       invalidate_q;
   logic                       single_q;
   l2_req_t                    parked_q;
+  l2_det_t                    det_q;
   logic        [  L2SetW-1:0] set_q;
   logic        [  L2Ways-1:0] left_q;
   logic                       visit_valid_q;
@@ -134,6 +138,7 @@ module rz_l2_walk
       invalidate_q  <= 1'b0;
       single_q      <= 1'b0;
       parked_q      <= '0;
+      det_q         <= '0;
       set_q         <= '0;
       left_q        <= '0;
       visit_valid_q <= 1'b0;
@@ -176,6 +181,7 @@ module rz_l2_walk
             state_q <= WalkIdle;
           end else if (replay_i) begin
             state_q <= WalkPark;
+            det_q   <= replay_det_i;
             set_q   <= replay_set_i;
             left_q  <= L2Ways'(1) << replay_way_i;
           end
@@ -251,6 +257,7 @@ module rz_l2_walk
   assign set_o = set_q;
   assign busy_o = (state_q != WalkIdle);
   assign invalidate_o = invalidate_q;
+  assign det_o = det_q;
 
 `ifndef SYNTHESIS
   start_when_idle_a :
