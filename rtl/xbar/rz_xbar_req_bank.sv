@@ -45,40 +45,27 @@ module rz_xbar_req_bank
   // Crosspoint buffers
   logic  [NumCu-1:0] head_normal_valid;
   logic  [NumCu-1:0] head_reserved_valid;
-  logic  [NumCu-1:0] push_normal_ready;
-  logic  [NumCu-1:0] push_reserved_ready;
-  xreq_t             head_normal         [NumCu];
-  xreq_t             head_reserved       [NumCu];
+  xreq_t             head_normal        [NumCu];
+  xreq_t             head_reserved      [NumCu];
 
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
-    rz_fifo #(
+    rz_xbar_xpoint #(
         .data_t(xreq_t),
         .Depth (Depth)
-    ) u_normal (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(push_normal_i[cu]),
-        .push_ready_o(push_normal_ready[cu]),
-        .push_data_i (push_flit_i[cu]),
-        .pop_valid_o (head_normal_valid[cu]),
-        .pop_ready_i (commit_normal_o[cu]),
-        .pop_data_o  (head_normal[cu]),
-        .count_o     (level_normal_o[cu])
-    );
-
-    rz_fifo #(
-        .data_t(xreq_t),
-        .Depth (1)
-    ) u_reserved (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(push_reserved_i[cu]),
-        .push_ready_o(push_reserved_ready[cu]),
-        .push_data_i (push_flit_i[cu]),
-        .pop_valid_o (head_reserved_valid[cu]),
-        .pop_ready_i (commit_reserved_o[cu]),
-        .pop_data_o  (head_reserved[cu]),
-        .count_o     (level_reserved_o[cu])
+    ) u_xpoint (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .push_normal_i        (push_normal_i[cu]),
+        .push_reserved_i      (push_reserved_i[cu]),
+        .push_flit_i          (push_flit_i[cu]),
+        .head_normal_valid_o  (head_normal_valid[cu]),
+        .head_reserved_valid_o(head_reserved_valid[cu]),
+        .head_normal_o        (head_normal[cu]),
+        .head_reserved_o      (head_reserved[cu]),
+        .pop_normal_i         (commit_normal_o[cu]),
+        .pop_reserved_i       (commit_reserved_o[cu]),
+        .level_normal_o       (level_normal_o[cu]),
+        .level_reserved_o     (level_reserved_o[cu])
     );
   end
 
@@ -217,12 +204,6 @@ module rz_xbar_req_bank
     end
   end
 
-  push_normal_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (push_normal_i & ~push_normal_ready) == '0);
-  push_reserved_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (push_reserved_i & ~push_reserved_ready) == '0);
   done_cu_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid_i |-> (32'(done_cu_i) < NumCu));

@@ -37,40 +37,27 @@ module rz_xbar_rsp_cu
   // Crosspoint buffers
   logic  [NumBanks-1:0] head_normal_valid;
   logic  [NumBanks-1:0] head_reserved_valid;
-  logic  [NumBanks-1:0] push_normal_ready;
-  logic  [NumBanks-1:0] push_reserved_ready;
-  xrsp_t                head_normal         [NumBanks];
-  xrsp_t                head_reserved       [NumBanks];
+  xrsp_t                head_normal        [NumBanks];
+  xrsp_t                head_reserved      [NumBanks];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    rz_fifo #(
+    rz_xbar_xpoint #(
         .data_t(xrsp_t),
         .Depth (Depth)
-    ) u_normal (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(push_normal_i[bank]),
-        .push_ready_o(push_normal_ready[bank]),
-        .push_data_i (push_flit_i[bank]),
-        .pop_valid_o (head_normal_valid[bank]),
-        .pop_ready_i (pop_normal_o[bank]),
-        .pop_data_o  (head_normal[bank]),
-        .count_o     (level_normal_o[bank])
-    );
-
-    rz_fifo #(
-        .data_t(xrsp_t),
-        .Depth (1)
-    ) u_reserved (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(push_reserved_i[bank]),
-        .push_ready_o(push_reserved_ready[bank]),
-        .push_data_i (push_flit_i[bank]),
-        .pop_valid_o (head_reserved_valid[bank]),
-        .pop_ready_i (pop_reserved_o[bank]),
-        .pop_data_o  (head_reserved[bank]),
-        .count_o     (level_reserved_o[bank])
+    ) u_xpoint (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .push_normal_i        (push_normal_i[bank]),
+        .push_reserved_i      (push_reserved_i[bank]),
+        .push_flit_i          (push_flit_i[bank]),
+        .head_normal_valid_o  (head_normal_valid[bank]),
+        .head_reserved_valid_o(head_reserved_valid[bank]),
+        .head_normal_o        (head_normal[bank]),
+        .head_reserved_o      (head_reserved[bank]),
+        .pop_normal_i         (pop_normal_o[bank]),
+        .pop_reserved_i       (pop_reserved_o[bank]),
+        .level_normal_o       (level_normal_o[bank]),
+        .level_reserved_o     (level_reserved_o[bank])
     );
   end
 
@@ -149,15 +136,6 @@ module rz_xbar_rsp_cu
   assign rsp_o       = rsp_q;
 
 `ifndef SYNTHESIS
-  push_normal_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (push_normal_i & ~push_normal_ready) == '0);
-  push_reserved_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (push_reserved_i & ~push_reserved_ready) == '0);
-  pop_has_head_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((pop_normal_o & ~head_normal_valid) | (pop_reserved_o & ~head_reserved_valid)) == '0);
   one_pop_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pop_normal_o, pop_reserved_o}));
   rsp_low_in_reset_a :
