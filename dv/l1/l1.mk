@@ -10,9 +10,9 @@ L1_CONFIGS := b8 b1
 L1_PARAMS_b8 := -GNumBanks=8 -GSyncSlots=4
 L1_PARAMS_b1 := -GNumBanks=1 -GSyncSlots=1
 L1_TESTS_b8 := smoke latency hits_under_misses dr1 dr2 dr6 dr7 dr8 dr9 lane_behind sync_slots \
-	flash_fill flush wcb_full system_release system_acquire random:1 random:2 random:3 random:4 random:5 random:6
+	flash_fill flush wcb_full system_release system_acquire acquire_fence random:1 random:2 random:3 random:4 random:5 random:6
 L1_TESTS_b1 := smoke hits_under_misses dr1 dr2 dr6 dr7 dr8 lane_behind sync_slots flash_fill flush wcb_full \
-	system_release system_acquire random:11 random:12 random:13
+	system_release system_acquire acquire_fence random:11 random:12 random:13
 
 $(L1_BUILD)/%/Vtb_l1: $(L1_SOURCES)
 	@mkdir -p $(L1_BUILD)/$*

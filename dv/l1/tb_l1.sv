@@ -1519,6 +1519,64 @@ module tb_l1;
     end
   endtask
 
+  // Acquire fences below system scope go to every bank exactly once, and the
+  // CU answer waits for the last bank and the flash invalidate. A release
+  // fence below system scope only drains the WCB.
+  task automatic test_acquire_fence();
+    rz_scope_e scopes[2] = '{RZ_SCOPE_WG, RZ_SCOPE_AGENT};
+    rz_order_e orders[2] = '{RZ_ORD_ACQUIRE, RZ_ORD_ACQ_REL};
+    int     load;
+    int     store;
+    int     fence;
+    int     fences[NumBanks];
+    longint last_answer;
+    longint line;
+    fence_spread = 12;
+    foreach (scopes[k]) begin
+      line = foreign_lines[k];
+      issue(plain_req(RZ_OP_LOAD, line, '1), 0, load);
+      wait_op(load);
+      foreign_write(line, 9, 8'h70 + 8'(k));
+      clear_logs();
+      issue(fence_req(orders[k], scopes[k]), 0, fence);
+      wait_op(fence);
+
+      foreach (fences[b]) fences[b] = 0;
+      foreach (flit_log[i]) begin
+        if (flit_log[i].kind != RZ_XREQ_FENCE) continue;
+        fences[flit_log[i].bank]++;
+        expect_true(flit_log[i].order == orders[k] && flit_log[i].scope == scopes[k],
+                    $sformatf("fence flit carries %s %s", flit_log[i].order.name(), flit_log[i].scope.name()));
+      end
+      foreach (fences[b]) begin
+        expect_true(fences[b] == 1, $sformatf("%s acquire fence sent %0d fences to bank %0d",
+                                              scopes[k].name(), fences[b], b));
+      end
+      last_answer = -1;
+      foreach (answer_log[i]) begin
+        if (answer_log[i].kind == RZ_XRSP_FENCE && answer_log[i].cycle > last_answer) last_answer = answer_log[i].cycle;
+      end
+      expect_true(last_answer >= 0 && ops[fence].answer_time > last_answer,
+                  $sformatf("fence answered at %0d, last bank answer %0d", ops[fence].answer_time, last_answer));
+
+      issue(plain_req(RZ_OP_LOAD, line, '1), 0, load);
+      wait_op(load);
+      expect_true(reads_sent[line] == 2, "acquire fence left a resident line valid");
+      expect_true(ops[load].data[79:72] == 8'h70 + 8'(k), "load after an acquire fence returned stale data");
+    end
+
+    issue(plain_req(RZ_OP_STORE, plain_lines[0], 64'hff), 0, store);
+    wait_op(store);
+    clear_logs();
+    issue(fence_req(RZ_ORD_RELEASE, RZ_SCOPE_WG), 0, fence);
+    wait_op(fence);
+    foreach (flit_log[i]) begin
+      expect_true(flit_log[i].kind != RZ_XREQ_FENCE, "wg release fence sent a fence to a bank");
+    end
+    expect_true(mem_read(plain_lines[0] << 6) == ops[store].req.data[7:0],
+                "store before a wg release fence missing from memory");
+  endtask
+
   task automatic test_random(int seed);
     credit_stall_pct = 30;
     bank_stall_pct = 20;
@@ -1599,6 +1657,7 @@ module tb_l1;
           "wcb_full":         test_wcb_full();
           "system_release":   test_system_release();
           "system_acquire":   test_system_acquire();
+          "acquire_fence":    test_acquire_fence();
           "random":           test_random(seed);
           default: fail($sformatf("unknown test %s", test_name));
         endcase
