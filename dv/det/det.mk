@@ -6,7 +6,7 @@ DET_DIR := $(CURDIR)/build/det
 DET_BUILDS := 16x8x256x4 4x2x64x2 2x1x64x1
 DET_LINT_BUILDS := 16x8x256 4x2x64 2x1x64
 DET_DIRECTED := message_passing own_acquire two_promoters evict_race fresh_drain back_to_back \
-  shared_word agent_release seen_bit fence barrier reset
+  shared_word agent_release seen_bit fence barrier reset full_row
 DET_SEEDS := 1 2 3
 DET_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_ram_1r1w.sv \
   $(shell cat $(CURDIR)/rtl/det/rz_det.f))

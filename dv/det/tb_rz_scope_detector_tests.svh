@@ -454,6 +454,43 @@ task automatic test_reset();
   drain_all();
 endtask
 
+// X fills its whole row of the promotion buffer against Y, the last entry
+// with an acquire fence. One drain command serves the row, the row leaves in
+// parking order, and a second round reuses the freed entries.
+task automatic test_full_row();
+  Req row[$];
+  quiet_knobs();
+  auto_done = 0;
+  for (int round = 0; round < 2; round++) begin
+    row.delete();
+    for (int k = 0; k < SyncSlots; k++) begin
+      logic [AddrW-1:0] flag;
+      flag = word_in_set(k % Sets, 4 + round, k % 8);
+      issue(atomic(CuY, flag, RZ_AMO_STORE, RZ_ORD_RELEASE));
+      if (k == SyncSlots - 1) row.push_back(fence(CuX));
+      else row.push_back(atomic(CuX, flag, RZ_AMO_LOAD, RZ_ORD_ACQUIRE));
+    end
+    foreach (row[k]) issue(row[k]);
+    settle();
+    run(10);
+    foreach (row[k]) begin
+      check(row[k].parked && !row[k].delivered,
+            $sformatf("round %0d: entry %0d of the row was not held for Y's drain", round, k));
+    end
+    check(sent_count[CuY] == round + 1,
+          $sformatf("round %0d: %0d drain commands to Y for one row", round, sent_count[CuY]));
+    send_done(CuY);
+    foreach (row[k]) wait_delivered(row[k]);
+    foreach (row[k]) begin
+      check(row[k].rsp_inval, $sformatf("round %0d: entry %0d left without the invalidate flag", round, k));
+      if (k > 0) begin
+        check(row[k-1].deliver_cycle < row[k].deliver_cycle,
+              $sformatf("round %0d: entries %0d and %0d left out of parking order", round, k - 1, k));
+      end
+    end
+  end
+endtask
+
 task automatic test_random();
   build_pool();
   random_traffic(12000, 70);
@@ -474,6 +511,7 @@ task automatic run_test(string name);
     "fence": test_fence();
     "barrier": test_barrier();
     "reset": test_reset();
+    "full_row": test_full_row();
     "random": test_random();
     default: check(0, {"unknown test ", name});
   endcase
