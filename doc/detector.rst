@@ -485,6 +485,10 @@ Verilator ``-Wall`` and slang at 16 CUs with 32 entries per slice, 4 CUs with
      - a wg barrier of release RMWs, whose last acquire must invalidate
    * - ``reset``
      - reset in mid-traffic, then an access in the first cycle after it
+   * - ``full_row``
+     - one CU parks ``sync_slots`` responses against one releaser, the last
+       an acquire fence. One command serves them all, they leave in parking
+       order after drain-done, and a second round reuses the row
    * - ``random``
      - 12,000 cycles of random atomics, fences and drains on 18 words in
        three sets, then a drain of all traffic
@@ -500,11 +504,11 @@ Results of ``make test-det`` and ``make lint-det``:
      - Random (seeds 1 to 3)
      - Lint
    * - 16 x 8 x 256 x 4
-     - 12 of 12 pass
+     - 13 of 13 pass
      - 3 of 3 pass
      - clean
    * - 4 x 2 x 64 x 2
-     - 12 of 12 pass
+     - 13 of 13 pass
      - 3 of 3 pass
      - clean
    * - 2 x 1 x 64 x 1
