@@ -186,8 +186,8 @@ seen bit of a parked response that leaves in the same cycle.
 Ports
 -----
 
-The slice is parameterized by ``Cfg`` (``rz_cfg_t``), ``BankIndex`` and the
-response type ``xrsp_t``. ``SlotW`` is ``log2(num_cu * sync_slots)``.
+The slice is parameterized by ``Cfg`` (``rz_cfg_t``) and the response type
+``xrsp_t``. ``SlotW`` is ``log2(num_cu * sync_slots)``.
 
 .. list-table::
    :header-rows: 1
@@ -197,6 +197,10 @@ response type ``xrsp_t``. ``SlotW`` is ``log2(num_cu * sync_slots)``.
      - Dir
      - Width
      - Meaning
+   * - ``bank_index_i``
+     - in
+     - 3
+     - index of the bank, a constant tied at the instance
    * - ``t_advance_i``
      - in
      - 1

@@ -20,6 +20,7 @@ module rz_det_build
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic          [BankIdW-1:0] bank_index_i,
     input  logic                       t_advance_i,
     input  rz_xreq_kind_e              t_kind_i,
     input  logic          [ CuIdW-1:0] t_cu_i,
@@ -48,11 +49,11 @@ module rz_det_build
 );
 
   rz_scope_detector #(
-      .Cfg      (Cfg),
-      .BankIndex(0)
+      .Cfg(Cfg)
   ) u_detector (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .bank_index_i     (bank_index_i),
       .t_advance_i      (t_advance_i),
       .t_kind_i         (t_kind_i),
       .t_cu_i           (t_cu_i),

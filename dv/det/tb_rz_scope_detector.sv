@@ -67,11 +67,11 @@ module tb_rz_scope_detector;
   logic                       event_evict;
 
   rz_scope_detector #(
-      .Cfg      (Cfg),
-      .BankIndex(BankIndex)
+      .Cfg(Cfg)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .bank_index_i     (BankIdW'(BankIndex)),
       .t_advance_i      (t_advance),
       .t_kind_i         (t_kind),
       .t_cu_i           (t_cu),

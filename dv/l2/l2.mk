@@ -10,8 +10,8 @@ L2_TB := $(CURDIR)/dv/l2/tb_rz_l2_bank.sv
 L2_SEED ?= 1
 L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full atomic_rate latency throughput random \
   random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race
-# Lint builds, CUs x banks x bank index
-L2_LINT_BUILDS := 16x8x5 4x2x1 2x1x0
+# Lint builds, CUs x banks. The bank index is a port of the lint wrapper.
+L2_LINT_BUILDS := 16x8 4x2 2x1
 
 .PHONY: test-l2 lint-l2
 
@@ -38,10 +38,10 @@ test-l2:
 
 lint-l2:
 	@set -e; for b in $(L2_LINT_BUILDS); do \
-	  IFS=x read cu bk bi <<< "$$b"; \
+	  IFS=x read cu bk <<< "$$b"; \
 	  verilator --lint-only -Wall $(CURDIR)/dv/l2/l2_lint.vlt $(L2_RTL) $(CURDIR)/dv/l2/rz_l2_bank_build.sv \
-	    --top-module rz_l2_bank_build -GNumCu=$$cu -GNumBanks=$$bk -GBankIndex=$$bi; \
+	    --top-module rz_l2_bank_build -GNumCu=$$cu -GNumBanks=$$bk; \
 	  slang -q $(L2_RTL) $(CURDIR)/dv/l2/rz_l2_bank_build.sv --top rz_l2_bank_build \
-	    -G NumCu=$$cu -G NumBanks=$$bk -G BankIndex=$$bi; \
+	    -G NumCu=$$cu -G NumBanks=$$bk; \
 	  echo "PASS lint l2 $$b"; \
 	done

@@ -7,7 +7,6 @@ module rz_l2_bank_build
 #(
     parameter int unsigned NumCu = 16,
     parameter int unsigned NumBanks = 8,
-    parameter int unsigned BankIndex = 0,
     localparam rz_cfg_t Cfg = '{
         num_cu: NumCu,
         num_banks: NumBanks,
@@ -20,6 +19,7 @@ module rz_l2_bank_build
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic         [BankIdW-1:0] bank_index_i,
     input  logic                     xreq_valid_i,
     output logic                     xreq_ready_o,
     input  rz_xreq_t                 xreq_i,
@@ -50,11 +50,11 @@ module rz_l2_bank_build
 );
 
   rz_l2_bank #(
-      .Cfg      (Cfg),
-      .BankIndex(BankIndex)
+      .Cfg(Cfg)
   ) u_bank (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
+      .bank_index_i          (bank_index_i),
       .xreq_valid_i          (xreq_valid_i),
       .xreq_ready_o          (xreq_ready_o),
       .xreq_i                (xreq_i),

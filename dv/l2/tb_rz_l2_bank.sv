@@ -58,11 +58,11 @@ module tb_rz_l2_bank;
   logic         [CuIdW-1:0] err_cu;
 
   rz_l2_bank #(
-      .Cfg      (Cfg),
-      .BankIndex(BankIndex)
+      .Cfg(Cfg)
   ) dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
+      .bank_index_i          (BankIdW'(BankIndex)),
       .xreq_valid_i          (xreq_valid),
       .xreq_ready_o          (xreq_ready),
       .xreq_i                (xreq),

@@ -9,13 +9,13 @@ module rz_det_promo
     parameter int unsigned NumCu = 16,
     parameter int unsigned Slots = 4,
     parameter int unsigned SetW = 3,
-    parameter int unsigned BankIndex = 0,
     parameter type xrsp_t = rz_xrsp_t,
     localparam int unsigned Entries = NumCu * Slots,
     localparam int unsigned EntryW = rz_clog2(Entries)
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [BankIdW-1:0] bank_index_i,
 
     // Parking in D
     input  logic                 alloc_i,          // park the D-stage response
@@ -306,7 +306,7 @@ module rz_det_promo
   always_comb begin
     rsp_o                 = '0;
     rsp_o.kind            = out_fence_q ? RZ_XRSP_FENCE : RZ_XRSP_ATOMIC;
-    rsp_o.bank            = BankIdW'(BankIndex);
+    rsp_o.bank            = bank_index_i;
     rsp_o.id              = out_id_q;
     rsp_o.data[WordW-1:0] = out_fence_q ? '0 : old_value;
     rsp_o.inval           = out_inval_q;

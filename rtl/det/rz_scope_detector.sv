@@ -9,7 +9,6 @@ module rz_scope_detector
   import rz_det_pkg::*;
 #(
     parameter rz_cfg_t Cfg = RzDefaultCfg,
-    parameter int unsigned BankIndex = 0,
     parameter type xrsp_t = rz_xrsp_t,
     localparam int unsigned NumCu = Cfg.num_cu,
     localparam int unsigned SlotCount = Cfg.num_cu * Cfg.sync_slots,
@@ -17,6 +16,7 @@ module rz_scope_detector
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [BankIdW-1:0] bank_index_i,
 
     // T stage, the access beside the L2 tag read
     input logic                      t_advance_i,  // moves to D at this edge
@@ -92,7 +92,7 @@ module rz_scope_detector
                                              logic [WordInLineW-1:0] word);
     logic [SetW-1:0] set;
     set = line_low;
-    for (int unsigned i = 0; i < WordInLineW; i++) set[i%SetW] ^= word[i];
+    for (int unsigned b = 0; b < WordInLineW; b++) set[b%SetW] ^= word[b];
     return set;
   endfunction
 
@@ -456,14 +456,14 @@ module rz_scope_detector
   logic alloc_room;
 
   rz_det_promo #(
-      .NumCu    (NumCu),
-      .Slots    (Cfg.sync_slots),
-      .SetW     (SetW),
-      .BankIndex(BankIndex),
-      .xrsp_t   (xrsp_t)
+      .NumCu (NumCu),
+      .Slots (Cfg.sync_slots),
+      .SetW  (SetW),
+      .xrsp_t(xrsp_t)
   ) u_promo (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .bank_index_i   (bank_index_i),
       .alloc_i        (d_park_commit),
       .alloc_cu_i     (d_cu_q),
       .alloc_fence_i  (d_fence),

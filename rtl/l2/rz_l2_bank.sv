@@ -15,7 +15,6 @@ module rz_l2_bank
   import rz_l2_pkg::*;
 #(
     parameter rz_cfg_t Cfg = RzDefaultCfg,
-    parameter int unsigned BankIndex = 0,
     parameter type xreq_t = rz_xreq_t,
     parameter type xrsp_t = rz_xrsp_t,
     parameter type mem_rd_t = rz_mem_rd_t,
@@ -25,6 +24,7 @@ module rz_l2_bank
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [BankIdW-1:0] bank_index_i,
 
     // Request network
     input  logic                 xreq_valid_i,
@@ -348,9 +348,9 @@ module rz_l2_bank
   assign wb_room = (32'(wb_count) + 32'(m_valid && m_evict) + 32'(wb_push)) < WbDepth;
 
   rz_l2_decide #(
-      .BankIndex(BankIndex),
-      .BankBits (BankBits)
+      .BankBits(BankBits)
   ) u_decide (
+      .bank_index_i     (bank_index_i),
       .valid_i          (d_valid),
       .src_i            (d_src),
       .retry_i          (d_retry),
@@ -455,12 +455,12 @@ module rz_l2_bank
   assign det_rsp_ready = park_room;
 
   rz_scope_detector #(
-      .Cfg      (Cfg),
-      .BankIndex(BankIndex),
-      .xrsp_t   (xrsp_t)
+      .Cfg   (Cfg),
+      .xrsp_t(xrsp_t)
   ) u_detector (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .bank_index_i     (bank_index_i),
       .t_advance_i      (det_advance),
       .t_kind_i         (t_req.kind),
       .t_cu_i           (t_req.cu),
@@ -690,11 +690,11 @@ module rz_l2_bank
 
   // A and W stages
   rz_l2_exec_stage #(
-      .BankIndex(BankIndex),
-      .xrsp_t   (xrsp_t)
+      .xrsp_t(xrsp_t)
   ) u_exec_stage (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .bank_index_i    (bank_index_i),
       .m_valid_i       (m_valid),
       .m_req_i         (m_req),
       .m_set_i         (m_set),
@@ -767,7 +767,7 @@ module rz_l2_bank
       xrsp_valid_o = 1'b1;
       xrsp_o       = '0;
       xrsp_o.kind  = RZ_XRSP_DRAIN_CMD;
-      xrsp_o.bank  = BankIdW'(BankIndex);
+      xrsp_o.bank  = bank_index_i;
       xrsp_cu_o    = CuIdW'(cmd_index);
       xrsp_lane_o  = RZ_LANE_RESERVED;
     end
@@ -813,12 +813,12 @@ module rz_l2_bank
   ) && (d_req.kind == RZ_XREQ_ATOMIC);
 
   rz_l2_walk #(
-      .BankIndex(BankIndex),
-      .BankBits (BankBits),
-      .WbCountW (WbCountW)
+      .BankBits(BankBits),
+      .WbCountW(WbCountW)
   ) u_walk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .bank_index_i (bank_index_i),
       .fence_i      (dec_walk_fence),
       .atomic_i     (dec_walk_atomic),
       .req_i        (d_req),

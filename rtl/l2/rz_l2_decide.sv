@@ -8,10 +8,11 @@ module rz_l2_decide
   import rz_pkg::*;
   import rz_l2_pkg::*;
 #(
-    parameter  int unsigned BankIndex = 0,
     parameter  int unsigned BankBits  = 3,
     localparam int unsigned TagBits   = LineAddrW - L2SetW - BankBits
 ) (
+    input logic [BankIdW-1:0] bank_index_i,
+
     // Access in D
     input logic valid_i,
     input l2_src_e src_i,
@@ -73,7 +74,7 @@ module rz_l2_decide
 
   function automatic logic [LineAddrW-1:0] line_of(logic [TagBits-1:0] tag, logic [L2SetW-1:0] set);
     logic [LineAddrW-1:0] line;
-    line = LineAddrW'(BankIndex);
+    line = LineAddrW'(bank_index_i);
     line[BankBits+:L2SetW] = set;
     line[LineAddrW-1-:TagBits] = tag;
     return line;

@@ -8,11 +8,11 @@ module rz_l2_exec_stage
   import rz_pkg::*;
   import rz_l2_pkg::*;
 #(
-    parameter int unsigned BankIndex = 0,
     parameter type xrsp_t = rz_xrsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [BankIdW-1:0] bank_index_i,
 
     // M stage
     input logic                                   m_valid_i,
@@ -98,7 +98,7 @@ module rz_l2_exec_stage
   // Responses made in M
   always_comb begin
     m_rsp_o       = '0;
-    m_rsp_o.bank  = BankIdW'(BankIndex);
+    m_rsp_o.bank  = bank_index_i;
     m_rsp_o.id    = m_req_i.id;
     m_rsp_o.inval = 1'b0;
     unique case (m_rsp_i)
@@ -206,7 +206,7 @@ module rz_l2_exec_stage
   always_comb begin
     a_rsp_o                 = '0;
     a_rsp_o.kind            = RZ_XRSP_ATOMIC;
-    a_rsp_o.bank            = BankIdW'(BankIndex);
+    a_rsp_o.bank            = bank_index_i;
     a_rsp_o.id              = a_req_q.id;
     a_rsp_o.inval           = a_det_q.inval;
     a_rsp_o.data[WordW-1:0] = atomic_old;

@@ -9,12 +9,12 @@ module rz_l2_walk
   import rz_pkg::*;
   import rz_l2_pkg::*;
 #(
-    parameter int unsigned BankIndex = 0,
     parameter int unsigned BankBits  = 3,
     parameter int unsigned WbCountW  = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [BankIdW-1:0] bank_index_i,
 
     // Starts and events from the D stage
     input logic                 fence_i,
@@ -243,7 +243,7 @@ module rz_l2_walk
 
   always_comb begin
     logic [LineAddrW-1:0] line;
-    line = LineAddrW'(BankIndex);
+    line = LineAddrW'(bank_index_i);
     line[BankBits+:L2SetW] = set_q;
     visit_req = '0;
     visit_req.kind = RZ_XREQ_READ;

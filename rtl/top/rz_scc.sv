@@ -184,7 +184,6 @@ module rz_scc
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     rz_l2_bank #(
         .Cfg       (Cfg),
-        .BankIndex (bank),
         .xreq_t    (rz_xreq_t),
         .xrsp_t    (rz_xrsp_t),
         .mem_rd_t  (rz_mem_rd_t),
@@ -193,6 +192,7 @@ module rz_scc
     ) u_bank (
         .clk_i                 (clk_i),
         .rst_ni                (rst_n),
+        .bank_index_i          (BankIdW'(bank)),
         .xreq_valid_i          (bank_req_valid[bank]),
         .xreq_ready_o          (bank_req_ready[bank]),
         .xreq_i                (bank_req[bank]),
