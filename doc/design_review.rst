@@ -5,9 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and saw only the requirements and the plan. Each finding below comes
 with a concrete failing case. The table keeps the case, its severity, the fix
 that went into the architecture, and the test or run that covers it. A test
-that has not been written yet is marked as open, and the scope-mismatch
-detector, the walk engine and system scope are not built yet, so their rows
-name the rule and the planned test.
+that has not been written yet is marked as open, with the rule and the part
+it still needs.
 
 Findings of the first review
 ----------------------------
@@ -142,8 +141,9 @@ Findings of the first review
        the fill then returns memory data without the dirty bytes.
      - high
      - The walk revisits a way with an active MSHR after its fill and targets.
-     - ``walk_dr17`` and ``walk_race`` (bank unit). Top-level test with
-       invalidate-all open: needs the maintenance command
+     - ``walk_dr17``, ``walk_inval``, ``walk_race`` and ``walk_starve``
+       (bank unit). Top-level test with invalidate-all open: needs the
+       maintenance command
    * - DR18
      - Y wg-releases F, X reads F with a relaxed atomic and issues an acquire
        fence, and nothing drains Y.

@@ -389,6 +389,40 @@ Ordering where requests meet
      - a read is not issued while a write-back of that line is waiting for
        its B response
 
+Waits for the walk engine
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has one walk engine. It serves the system-scope fences and
+atomics that reach the bank, and while it walks, traffic keeps flowing
+through the bank. A request that needs the engine while it is busy waits, and
+so does a walk that reaches a line with a fill in flight. Both waits are
+bounded, whatever the other CUs keep sending.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Wait
+     - Bound
+     - Default build
+   * - a walk on one way of the set it is visiting
+     - the MSHR that holds the way when the walk reaches the set, which is one
+       fill and its at most four targets. No new MSHR takes the way before
+       the walk has visited it.
+     - one fill, and at most 1,536 cycles while every fill ends within 1,024
+       cycles of its MSHR allocation
+   * - a system-scope fence or atomic at one bank, from its first retry until
+       its walk starts
+     - at most ``num_cu - 1`` walks of other CUs start first, after the walk
+       that was running. A system atomic then waits for at most one MSHR of
+       its line.
+     - 15 walks
+
+Every walk ahead of a request is bounded by the first row on each set it
+visits. When only system atomics compete for a bank, every walk ahead is one
+fill of an atomic's line and one memory drain, so an atomic waits for at most
+``num_cu`` fills and drains (16 of each in the default build).
+
 Errors
 ------
 

@@ -215,9 +215,19 @@ the crossbar heads, so traffic keeps flowing during a walk. A way whose line
 has an active MSHR is skipped, and the walk stays on that set until the fill
 and its targets are done. The walk then writes back the bytes that the
 targets changed before it drops the line, so a write that was acknowledged
-when it joined the list is never lost. A visit that D refuses (the way became
-busy, or the write-back queue is full) goes back on the list. A partial line
-holds only dirty bytes, so a flush writes it back and drops it.
+when it joined the list is never lost. A visit that D refuses (the write-back
+queue is full) goes back on the list. A partial line holds only dirty bytes,
+so a flush writes it back and drops it.
+
+To keep the wait on a busy way short, the walk holds every way of its set
+that it still has to visit, including visits on their way to D. A miss never
+takes a held way as its victim, and a partial-line refetch into a held way is
+retried, so a held way gets no new MSHR. Ways that need no visit (clean lines
+in a flush, invalid ways) leave the list at once and stay free for misses.
+Without the hold, a stream of misses into the set could keep handing the way
+to new MSHRs, and the walk would never leave the set. While a walk runs, the
+last write-back queue slot is kept for its visits, so evictions of crossbar
+misses cannot refuse a visit over and over.
 
 After its last visit the engine waits until every write-back of the bank has
 reached the memory port, pulses ``mem_drain_req_o`` and waits for
@@ -235,3 +245,15 @@ hit it writes the dirty copy back first and refetches into the same way. It
 performs the operation, writes the line through and waits for the memory
 port's drain before it answers, so memory holds the result when the response
 leaves. It is retried while an MSHR for its line is active.
+
+Turns for the walk engine are handed out by ``rz_l2_walk_turn``. A CU whose
+fence or system atomic is retried is owed a turn, and turns go round-robin to
+the owed CUs. While a turn is owed, a newcomer is retried as well, so at most
+``num_cu - 1`` walks of other CUs start before an owed CU gets its turn. The
+CU with the turn also locks the line of its atomic from its first retry.
+Until that atomic starts, another CU's miss or refetch that would allocate an
+MSHR for the line is retried, although it may still join the MSHR already
+there. For example, when CUs 0 to 7 send system atomics to one word and CUs 9
+to 15 keep reading and writing that line, each atomic waits for at most the
+walks of the other seven atomic CUs and the one fence CU, and at most one
+fill of the line once it has the turn.

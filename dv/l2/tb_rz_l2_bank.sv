@@ -20,6 +20,11 @@ module tb_rz_l2_bank;
   localparam int unsigned CreditDepth = 2;
   localparam int unsigned SyncSlots = Cfg.sync_slots;
 
+  // Bounded waits of the interface specification, for the default build
+  localparam longint unsigned WayWaitBound = 1536;
+  localparam int unsigned WalksAheadBound = NumCu - 1;
+  localparam int unsigned L2Ways = rz_l2_pkg::L2Ways;
+
   typedef logic [LineAddrW-1:0] line_t;
   typedef logic [LineW-1:0] data_t;
 
@@ -624,6 +629,82 @@ module tb_rz_l2_bank;
   bit                     drain_pulse = 1'b0;
   logic            [63:0] wb_strb_seen       [line_t];
 
+  // Waits of system-scope fences and atomics for the walk engine. A wait runs
+  // from the first retry of the request to its commit, and counts the walk
+  // requests of other CUs that commit meanwhile.
+  bit              turn_waiting      [Queues];
+  longint unsigned turn_start        [Queues];
+  int unsigned     turn_ahead        [Queues];
+  longint unsigned worst_turn_wait = 0;
+  int unsigned     worst_turn_ahead = 0;
+  int unsigned     turn_waits = 0;
+
+  function automatic bit walk_request(rz_xreq_t flit);
+    if (flit.scope < RZ_SCOPE_SYSTEM) return 1'b0;
+    if (flit.kind == RZ_XREQ_FENCE) return flit.order != RZ_ORD_RELAXED;
+    return (flit.kind == RZ_XREQ_ATOMIC) && !amo_illegal(flit);
+  endfunction
+
+  function automatic void track_walk_turns(int unsigned q, bit retry);
+    if (pending[q].size() == 0 || !walk_request(pending[q][0])) return;
+    if (retry) begin
+      if (!turn_waiting[q]) begin
+        turn_waiting[q] = 1'b1;
+        turn_start[q]   = cycle;
+        turn_ahead[q]   = 0;
+      end
+      return;
+    end
+    for (int unsigned other = 0; other < Queues; other++) begin
+      if (other != q && turn_waiting[other]) turn_ahead[other]++;
+    end
+    if (turn_waiting[q]) begin
+      turn_waits++;
+      if (cycle - turn_start[q] > worst_turn_wait) worst_turn_wait = cycle - turn_start[q];
+      if (turn_ahead[q] > worst_turn_ahead) worst_turn_ahead = turn_ahead[q];
+      if (turn_ahead[q] > WalksAheadBound) begin
+        fail($sformatf("queue %0d waited %0d cycles behind %0d walks of other CUs", q,
+                       cycle - turn_start[q], turn_ahead[q]));
+      end
+      turn_waiting[q] = 1'b0;
+    end
+  endfunction
+
+  // Waits of a fence walk on the ways of the set it visits. We count, per
+  // way not yet visited, the cycles it has an MSHR while the walk visits its
+  // set. That also counts ways the walk has no need to visit, so it can only
+  // overstate the wait.
+  logic            [L2Ways-1:0] walk_visited;
+  longint unsigned              walk_way_wait    [L2Ways];
+  int unsigned                  walk_set_seen = 0;
+  bit                           walk_was_visiting = 1'b0;
+  longint unsigned              worst_way_wait = 0;
+  bit                           measure_way_wait = 1'b0;
+
+  always @(posedge clk) begin
+    bit visiting;
+    visiting = rst_n && (dut.u_walk.state_q == dut.u_walk.WalkVisit) && !dut.u_walk.single_q;
+    if (!visiting || !walk_was_visiting || (int'(dut.walk_set) != walk_set_seen)) begin
+      walk_visited = '0;
+      foreach (walk_way_wait[w]) walk_way_wait[w] = 0;
+    end
+    if (visiting) begin
+      walk_set_seen = int'(dut.walk_set);
+      for (int unsigned w = 0; w < L2Ways; w++) begin
+        if (!walk_visited[w] && dut.walk_lines[w].pending) begin
+          walk_way_wait[w]++;
+          if (measure_way_wait && walk_way_wait[w] > worst_way_wait) begin
+            worst_way_wait = walk_way_wait[w];
+          end
+        end
+      end
+      if (dut.d_valid && (dut.d_src == rz_l2_pkg::L2_SRC_WALK) && !dut.dec_walk_retry) begin
+        walk_visited[dut.d_way] = 1'b1;
+      end
+    end
+    walk_was_visiting = visiting;
+  end
+
   // Drive at the falling edge
   always @(negedge clk) begin
     int unsigned pick;
@@ -720,6 +801,7 @@ module tb_rz_l2_bank;
                ));
         end else begin
           in_pipe[q] = 1'b0;
+          track_walk_turns(q, done_retry);
           if (done_retry) begin
             retries++;
           end else begin
@@ -1499,6 +1581,132 @@ module tb_rz_l2_bank;
     read_back("walk_race");
   endtask
 
+  // Background misses into one set from a group of CUs, until stopped. Each
+  // CU either reads a new line or writes part of a new line and reads it
+  // back, which refetches the line into the way it already holds.
+  bit stream_on = 1'b0;
+
+  task automatic miss_stream(int unsigned first_cu, int unsigned cus, int unsigned set,
+                             int unsigned tag_base, line_t extra = '0, bit use_extra = 1'b0);
+    int unsigned tag;
+    int unsigned q;
+    line_t line;
+    logic [LineBytes-1:0] mask;
+    tag = tag_base;
+    while (stream_on) begin
+      for (int unsigned cu = first_cu; cu < first_cu + cus; cu++) begin
+        q = queue_of(cu, RZ_LANE_NORMAL);
+        if (pending[q].size() < 2) begin
+          line = make_line(tag, set);
+          tag++;
+          if (use_extra && $urandom_range(2) == 0) line = extra;
+          // The word at offset 8 of the extra line belongs to the atomics
+          mask = random_mask() & ~64'hff00;
+          if (mask == '0) mask[63] = 1'b1;
+          unique case ($urandom_range(3))
+            0: begin
+              write(cu, line, mask, random_data());
+              read(cu, line);
+            end
+            1: write(cu, line, mask, random_data());
+            default: read(cu, line);
+          endcase
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // A fence walk meets a set that a stream of misses from eight CUs keeps
+  // filling, and must leave it within the bound
+  task automatic test_walk_starve();
+    int unsigned set;
+    int unsigned key;
+    longint unsigned start;
+    longint unsigned latency;
+    rz_order_e orders[4] = '{RZ_ORD_RELEASE, RZ_ORD_ACQUIRE, RZ_ORD_ACQ_REL, RZ_ORD_RELEASE};
+    lat_min = 60;
+    lat_max = 120;
+    b_lat_max = 40;
+    set = 12;
+    for (int unsigned i = 0; i < L2Ways; i++) begin
+      if (i % 3 == 0) write(i, make_line(1100 + i, set), random_mask(), random_data());
+      else read(i, make_line(1100 + i, set));
+    end
+    run_until_idle("walk_starve warm");
+    measure_way_wait = 1'b1;
+    foreach (orders[n]) begin
+      stream_on = 1'b1;
+      fork
+        miss_stream(0, 8, set, 2000 + 1000 * n);
+        miss_stream(8, 4, set + 1, 6000 + 1000 * n);
+      join_none
+      repeat (300) @(posedge clk);
+      fence_sys(12 + n, orders[n]);
+      key = last_key(12 + n);
+      start = cycle;
+      wait_response(key, "walk_starve fence", 200000);
+      latency = cycle - start;
+      $display("INFO walk_starve: fence %0d (order %0d) answered after %0d cycles under the stream",
+               n, orders[n], latency);
+      stream_on = 1'b0;
+      run_until_idle("walk_starve drain");
+    end
+    measure_way_wait = 1'b0;
+    $display("INFO walk_starve: worst wait of the walk on one way %0d cycles (bound %0d)",
+             worst_way_wait, WayWaitBound);
+    if (worst_way_wait == 0) fail("the walk never waited on a way with an MSHR");
+    if (worst_way_wait > WayWaitBound) begin
+      fail($sformatf("walk waited %0d cycles on one way, bound %0d", worst_way_wait, WayWaitBound));
+    end
+    read_back("walk_starve");
+  endtask
+
+  // System atomics from eight CUs to one word while the other CUs keep
+  // missing to that line and its set, and one CU adds system fences
+  task automatic test_sys_starve();
+    line_t line;
+    int unsigned set;
+    set = 20;
+    lat_min = 60;
+    lat_max = 120;
+    b_lat_max = 40;
+    line = make_line(1300, set);
+    read(0, line);
+    run_until_idle("sys_starve warm");
+    for (int unsigned round = 0; round < 6; round++) begin
+      for (int unsigned cu = 0; cu < 8; cu++) begin
+        atomic_sys(cu, line, 8, RZ_AMO_ADD, 1'b0, 64'(cu + 1), rz_order_e'($urandom_range(3)));
+      end
+      if (round % 2 == 0) fence_sys(8, rz_order_e'(1 + $urandom_range(2)));
+    end
+    stream_on = 1'b1;
+    fork
+      miss_stream(9, 7, set, 3000, line, 1'b1);
+    join_none
+    begin
+      longint unsigned start;
+      bit busy;
+      start = cycle;
+      busy  = 1'b1;
+      while (busy && cycle - start < 400000) begin
+        @(posedge clk);
+        busy = 1'b0;
+        for (int unsigned cu = 0; cu < 9; cu++) begin
+          if (pending[queue_of(cu, RZ_LANE_NORMAL)].size() != 0) busy = 1'b1;
+        end
+      end
+      if (busy) fail("sys_starve: system requests still waiting after 400000 cycles");
+    end
+    stream_on = 1'b0;
+    run_until_idle("sys_starve");
+    $display("INFO sys_starve: %0d waits, worst %0d cycles behind %0d walks of other CUs (bound %0d walks)",
+             turn_waits, worst_turn_wait, worst_turn_ahead, WalksAheadBound);
+    if (turn_waits == 0) fail("no system request was ever refused");
+    if (gold_get(line) [8*8+:32] != acked_get(line) [8*8+:32]) fail("atomic result not in memory");
+    read_back("sys_starve");
+  endtask
+
   // Main
   string test_name;
 
@@ -1511,6 +1719,7 @@ module tb_rz_l2_bank;
       command_slot[c] = 1'b0;
     end
     for (int unsigned q = 0; q < Queues; q++) in_pipe[q] = 1'b0;
+    for (int unsigned q = 0; q < Queues; q++) turn_waiting[q] = 1'b0;
     foreach (mshr_busy[i]) mshr_busy[i] = 1'b0;
     xreq_valid = 1'b0;
     fill_valid = 1'b0;
@@ -1542,6 +1751,8 @@ module tb_rz_l2_bank;
       "walk_dr17": test_walk_dr17();
       "sys_atomic": test_sys_atomic();
       "walk_race": test_walk_race();
+      "walk_starve": test_walk_starve();
+      "sys_starve": test_sys_starve();
       default: fail({"unknown test ", test_name});
     endcase
 

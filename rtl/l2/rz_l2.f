@@ -10,4 +10,5 @@ rtl/l2/rz_l2_tag_stage.sv
 rtl/l2/rz_l2_row_stage.sv
 rtl/l2/rz_l2_exec_stage.sv
 rtl/l2/rz_l2_walk.sv
+rtl/l2/rz_l2_walk_turn.sv
 rtl/l2/rz_l2_bank.sv

@@ -182,6 +182,11 @@ module rz_l2_bank
   logic                          park_valid;
   logic       [       WordW-1:0] park_old;
   l2_det_t                       walk_det;
+  logic       [      L2SetW-1:0] walk_hold_set;
+  logic       [      L2Ways-1:0] walk_hold_ways;
+  logic       [      L2Ways-1:0] walk_held;
+  logic                          walk_turn;
+  logic                          walk_locked;
 
   // Detector signals
   logic                          det_advance;
@@ -344,8 +349,14 @@ module rz_l2_bank
   logic                     dec_walk_retry;
   logic                     dec_walk_fence;
   logic                     dec_walk_atomic;
+  logic                     dec_walk_request;
 
-  assign wb_room = (32'(wb_count) + 32'(m_valid && m_evict) + 32'(wb_push)) < WbDepth;
+  // The last write-back slot is kept for walk visits while a walk runs, so
+  // evictions of crossbar misses cannot refuse a visit again and again.
+  assign wb_room = (32'(wb_count) + 32'(m_valid && m_evict) + 32'(wb_push)) <
+      (walk_busy && (d_src != L2_SRC_WALK) ? WbDepth - 1 : WbDepth);
+
+  assign walk_held = (walk_hold_set == d_set) ? walk_hold_ways : '0;
 
   rz_l2_decide #(
       .BankBits(BankBits)
@@ -371,6 +382,9 @@ module rz_l2_bank
       .replay_free_i    (replay_free),
       .walk_busy_i      (walk_busy),
       .walk_invalidate_i(walk_invalidate),
+      .walk_held_i      (walk_held),
+      .walk_turn_i      (walk_turn),
+      .walk_locked_i    (walk_locked),
       .line_o           (d_line),
       .tag_o            (d_tag),
       .way_match_o      (way_match),
@@ -400,7 +414,25 @@ module rz_l2_bank
       .replay_done_o    (dec_replay_done),
       .walk_retry_o     (dec_walk_retry),
       .walk_fence_o     (dec_walk_fence),
-      .walk_atomic_o    (dec_walk_atomic)
+      .walk_atomic_o    (dec_walk_atomic),
+      .walk_request_o   (dec_walk_request)
+  );
+
+  // Walk turns of system-scope fences and atomics
+  rz_l2_walk_turn #(
+      .NumCu(NumCu)
+  ) u_walk_turn (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_valid_i (d_valid && (d_src == L2_SRC_XREQ) && (d_req.lane == RZ_LANE_NORMAL)),
+      .d_walk_i  (dec_walk_request),
+      .d_atomic_i(d_req.kind == RZ_XREQ_ATOMIC),
+      .d_cu_i    (d_req.cu),
+      .d_line_i  (d_line),
+      .d_retry_i (dec_retry),
+      .d_commit_i(dec_commit),
+      .turn_o    (walk_turn),
+      .locked_o  (walk_locked)
   );
 
   // Fill beat in D
@@ -844,6 +876,8 @@ module rz_l2_bank
       .wb_pop_i     (mem_wb_valid_o && mem_wb_ready_i),
       .drain_req_o  (mem_drain_req_o),
       .drain_done_i (mem_drain_done_i),
+      .hold_set_o   (walk_hold_set),
+      .hold_ways_o  (walk_hold_ways),
       .busy_o       (walk_busy),
       .invalidate_o (walk_invalidate),
       .det_o        (walk_det)
@@ -997,6 +1031,12 @@ module rz_l2_bank
   alloc_way_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_alloc || dec_tag_write |-> !d_lines[dec_way].pending);
+  held_way_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid && (dec_alloc || dec_tag_write) |-> !walk_held[dec_way]);
+  visit_finds_way_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid && (d_src == L2_SRC_WALK) |-> !d_lines[d_way].pending);
   command_with_credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_send |-> $onehot(
       cmd_grant

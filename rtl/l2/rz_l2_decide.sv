@@ -38,6 +38,9 @@ module rz_l2_decide
     // Walk engine
     input logic walk_busy_i,
     input logic walk_invalidate_i,
+    input logic [L2Ways-1:0] walk_held_i,
+    input logic walk_turn_i,
+    input logic walk_locked_i,
 
     // Decision
     output logic [LineAddrW-1:0] line_o,
@@ -69,7 +72,8 @@ module rz_l2_decide
     output logic replay_done_o,
     output logic walk_retry_o,
     output logic walk_fence_o,
-    output logic walk_atomic_o
+    output logic walk_atomic_o,
+    output logic walk_request_o
 );
 
   function automatic logic [LineAddrW-1:0] line_of(logic [TagBits-1:0] tag, logic [L2SetW-1:0] set);
@@ -131,7 +135,8 @@ module rz_l2_decide
   assign hit_full = ((way_match & way_full) != '0);
   assign hit_word_dirty = ((way_match & way_word_dirty) != '0);
 
-  // Victim: an invalid way, else PLRU, else any way without an MSHR
+  // Victim: an invalid way, else PLRU, else any way without an MSHR. Ways
+  // the walk still has to visit are never taken.
   rz_plru_tree #(
       .Ways(L2Ways)
   ) u_plru_victim (
@@ -147,17 +152,17 @@ module rz_l2_decide
     open_found = 1'b0;
     open_way   = '0;
     for (int w = L2Ways - 1; w >= 0; w--) begin
-      if (!lines_i[w].pending && (lines_i[w].state == L2_INVALID)) begin
+      if (!lines_i[w].pending && !walk_held_i[w] && (lines_i[w].state == L2_INVALID)) begin
         free_found = 1'b1;
         free_way   = L2WayW'(w);
       end
-      if (!lines_i[w].pending) begin
+      if (!lines_i[w].pending && !walk_held_i[w]) begin
         open_found = 1'b1;
         open_way   = L2WayW'(w);
       end
     end
     if (free_found) victim_way = free_way;
-    else if (!lines_i[plru_victim].pending) victim_way = plru_victim;
+    else if (!lines_i[plru_victim].pending && !walk_held_i[plru_victim]) victim_way = plru_victim;
     else victim_way = open_way;
   end
 
@@ -288,7 +293,7 @@ module rz_l2_decide
         dec_retry = 1'b1;
       end else if (sys_fence) begin
         // Answered by the walk engine once its walk and drain are done
-        if (walk_busy_i) begin
+        if (walk_busy_i || !walk_turn_i) begin
           dec_retry = 1'b1;
         end else begin
           dec_commit = 1'b1;
@@ -303,7 +308,7 @@ module rz_l2_decide
         dec_commit = 1'b1;
         dec_rsp = L2_RSP_ATOMIC_ERR;
         dec_err_pulse = 1'b1;
-      end else if (sys_atomic && (walk_busy_i || cam_hit_i)) begin
+      end else if (sys_atomic && (walk_busy_i || !walk_turn_i || cam_hit_i)) begin
         dec_retry = 1'b1;
       end else if (sys_atomic && hit_any) begin
         // Write back any dirty copy and refetch the line into its own way
@@ -351,7 +356,9 @@ module rz_l2_decide
       end else if (hit_any) begin
         // Partial line without the bytes asked for: write back its dirty
         // bytes and fetch the line into the same way.
-        if (alloc_ok_i && wb_room_i) begin
+        if (walk_held_i[hit_way] || walk_locked_i) begin
+          dec_retry = 1'b1;
+        end else if (alloc_ok_i && wb_room_i) begin
           dec_commit = 1'b1;
           dec_alloc = 1'b1;
           dec_touch = 1'b1;
@@ -381,6 +388,8 @@ module rz_l2_decide
           dec_writes_line = 1'b1;
           dec_op = L2_OP_MERGE;
           dec_rsp = L2_RSP_WRITE_ACK;
+        end else if (walk_locked_i) begin
+          dec_retry = 1'b1;
         end else if (!alloc_ok_i) begin
           dec_retry  = 1'b1;
           dec_refuse = 1'b1;
@@ -457,5 +466,6 @@ module rz_l2_decide
   assign walk_retry_o = dec_walk_retry;
   assign walk_fence_o = dec_walk_fence;
   assign walk_atomic_o = dec_walk_atomic;
+  assign walk_request_o = valid_i && (src_i == L2_SRC_XREQ) && (sys_fence || (sys_atomic && legal_i));
 
 endmodule

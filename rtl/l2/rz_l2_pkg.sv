@@ -17,6 +17,13 @@ package rz_l2_pkg;
   localparam int unsigned L2SlotW = 2;
   localparam int unsigned L2CountW = 3;
 
+  // Longest wait of a walk on one way, for the assertions. It is one MSHR:
+  // its fill, taken to end within L2FillCycles of the allocation, and its
+  // replays behind at most every other target, with slack for a full
+  // response queue.
+  localparam int unsigned L2FillCycles = 1024;
+  localparam int unsigned L2WayWaitCycles = L2FillCycles + 2 * NumMshr * L2Targets;
+
   // A partial line holds only its dirty bytes. Full lines are clean or dirty.
   typedef enum logic [1:0] {
     L2_INVALID = 2'd0,

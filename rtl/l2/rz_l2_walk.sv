@@ -4,7 +4,9 @@
 // once its replay has run. Visits enter the tag stage below replays and above
 // the crossbar, a way with an MSHR is visited again once its targets are
 // done, and after the last visit we hand over the write-backs, drain the
-// memory port and send the parked response through the pipeline.
+// memory port and send the parked response through the pipeline. Ways not yet
+// visited in the walked set are held, so no miss takes them as a victim and
+// the walk waits for at most the one MSHR a way had when the walk got there.
 module rz_l2_walk
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -53,6 +55,10 @@ module rz_l2_walk
     output logic drain_req_o,
     input  logic drain_done_i,
 
+    // Ways of the walked set that no new MSHR may take
+    output logic [L2SetW-1:0] hold_set_o,
+    output logic [L2Ways-1:0] hold_ways_o,
+
     output logic    busy_o,
     output logic    invalidate_o,
     // Detector outcome of the atomic being answered
@@ -79,6 +85,7 @@ module rz_l2_walk
   l2_det_t                    det_q;
   logic        [  L2SetW-1:0] set_q;
   logic        [  L2Ways-1:0] left_q;
+  logic        [  L2Ways-1:0] flight_q;
   logic                       visit_valid_q;
   logic        [  L2WayW-1:0] visit_way_q;
   logic        [         1:0] inflight_q;
@@ -125,11 +132,25 @@ module rz_l2_walk
   assign set_done = (state_q == WalkVisit) && (remaining == '0) && !visit_valid_q &&
       (inflight_q == '0);
 
-  // Ways left, a refused visit goes back on the list
+  // Ways left, a refused visit goes back on the list. A way that needs no
+  // visit is dropped from the list, so it is no longer held.
   always_comb begin
     left_next = left_q;
+    if (state_q == WalkVisit) left_next = left_q & need;
     if (load_visit) left_next[pick_way] = 1'b0;
     if (visit_done_i && visit_retry_i) left_next[visit_way_i] = 1'b1;
+  end
+
+  // Visits picked and not yet decided in D
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      for (int unsigned w = 0; w < L2Ways; w++) begin
+        if (load_visit && (pick_way == L2WayW'(w))) flight_q[w] <= 1'b1;
+        else if (visit_done_i && (visit_way_i == L2WayW'(w))) flight_q[w] <= 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,11 +276,33 @@ module rz_l2_walk
   assign req_o = visit_valid_q ? visit_req : parked_q;
   assign way_o = visit_way_q;
   assign set_o = set_q;
+  assign hold_set_o = set_q;
+  assign hold_ways_o = ((state_q == WalkVisit) || (state_q == WalkPark)) ? (left_q | flight_q) : '0;
   assign busy_o = (state_q != WalkIdle);
   assign invalidate_o = invalidate_q;
   assign det_o = det_q;
 
 `ifndef SYNTHESIS
+  // Cycles waited on each held way that has an MSHR. A way that got a new
+  // MSHR while held would keep counting.
+  int unsigned way_wait_q[L2Ways];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned w = 0; w < L2Ways; w++) way_wait_q[w] <= 0;
+    end else begin
+      for (int unsigned w = 0; w < L2Ways; w++) begin
+        if (set_done || !hold_ways_o[w]) way_wait_q[w] <= 0;
+        else if (lines_i[w].pending) way_wait_q[w] <= way_wait_q[w] + 1;
+      end
+    end
+  end
+
+  for (genvar w = 0; w < L2Ways; w++) begin : g_way_wait
+    way_wait_bounded_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) way_wait_q[w] < L2WayWaitCycles);
+  end
+
   start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fence_i || atomic_i |-> state_q == WalkIdle);
