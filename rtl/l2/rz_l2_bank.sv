@@ -15,7 +15,6 @@ module rz_l2_bank
   import rz_l2_pkg::*;
 #(
     parameter rz_cfg_t Cfg = RzDefaultCfg,
-    parameter int unsigned BankIndex = 0,
     parameter type xreq_t = rz_xreq_t,
     parameter type xrsp_t = rz_xrsp_t,
     parameter type mem_rd_t = rz_mem_rd_t,
@@ -25,6 +24,7 @@ module rz_l2_bank
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [BankIdW-1:0] bank_index_i,
 
     // Request network
     input  logic                 xreq_valid_i,
@@ -182,6 +182,11 @@ module rz_l2_bank
   logic                          park_valid;
   logic       [       WordW-1:0] park_old;
   l2_det_t                       walk_det;
+  logic       [      L2SetW-1:0] walk_hold_set;
+  logic       [      L2Ways-1:0] walk_hold_ways;
+  logic       [      L2Ways-1:0] walk_held;
+  logic                          walk_turn;
+  logic                          walk_locked;
 
   // Detector signals
   logic                          det_advance;
@@ -344,13 +349,19 @@ module rz_l2_bank
   logic                     dec_walk_retry;
   logic                     dec_walk_fence;
   logic                     dec_walk_atomic;
+  logic                     dec_walk_request;
 
-  assign wb_room = (32'(wb_count) + 32'(m_valid && m_evict) + 32'(wb_push)) < WbDepth;
+  // The last write-back slot is kept for walk visits while a walk runs, so
+  // evictions of crossbar misses cannot refuse a visit again and again.
+  assign wb_room = (32'(wb_count) + 32'(m_valid && m_evict) + 32'(wb_push)) <
+      (walk_busy && (d_src != L2_SRC_WALK) ? WbDepth - 1 : WbDepth);
+
+  assign walk_held = (walk_hold_set == d_set) ? walk_hold_ways : '0;
 
   rz_l2_decide #(
-      .BankIndex(BankIndex),
-      .BankBits (BankBits)
+      .BankBits(BankBits)
   ) u_decide (
+      .bank_index_i     (bank_index_i),
       .valid_i          (d_valid),
       .src_i            (d_src),
       .retry_i          (d_retry),
@@ -371,6 +382,9 @@ module rz_l2_bank
       .replay_free_i    (replay_free),
       .walk_busy_i      (walk_busy),
       .walk_invalidate_i(walk_invalidate),
+      .walk_held_i      (walk_held),
+      .walk_turn_i      (walk_turn),
+      .walk_locked_i    (walk_locked),
       .line_o           (d_line),
       .tag_o            (d_tag),
       .way_match_o      (way_match),
@@ -400,7 +414,25 @@ module rz_l2_bank
       .replay_done_o    (dec_replay_done),
       .walk_retry_o     (dec_walk_retry),
       .walk_fence_o     (dec_walk_fence),
-      .walk_atomic_o    (dec_walk_atomic)
+      .walk_atomic_o    (dec_walk_atomic),
+      .walk_request_o   (dec_walk_request)
+  );
+
+  // Walk turns of system-scope fences and atomics
+  rz_l2_walk_turn #(
+      .NumCu(NumCu)
+  ) u_walk_turn (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_valid_i (d_valid && (d_src == L2_SRC_XREQ) && (d_req.lane == RZ_LANE_NORMAL)),
+      .d_walk_i  (dec_walk_request),
+      .d_atomic_i(d_req.kind == RZ_XREQ_ATOMIC),
+      .d_cu_i    (d_req.cu),
+      .d_line_i  (d_line),
+      .d_retry_i (dec_retry),
+      .d_commit_i(dec_commit),
+      .turn_o    (walk_turn),
+      .locked_o  (walk_locked)
   );
 
   // Fill beat in D
@@ -455,12 +487,12 @@ module rz_l2_bank
   assign det_rsp_ready = park_room;
 
   rz_scope_detector #(
-      .Cfg      (Cfg),
-      .BankIndex(BankIndex),
-      .xrsp_t   (xrsp_t)
+      .Cfg   (Cfg),
+      .xrsp_t(xrsp_t)
   ) u_detector (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .bank_index_i     (bank_index_i),
       .t_advance_i      (det_advance),
       .t_kind_i         (t_req.kind),
       .t_cu_i           (t_req.cu),
@@ -690,11 +722,11 @@ module rz_l2_bank
 
   // A and W stages
   rz_l2_exec_stage #(
-      .BankIndex(BankIndex),
-      .xrsp_t   (xrsp_t)
+      .xrsp_t(xrsp_t)
   ) u_exec_stage (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .bank_index_i    (bank_index_i),
       .m_valid_i       (m_valid),
       .m_req_i         (m_req),
       .m_set_i         (m_set),
@@ -767,7 +799,7 @@ module rz_l2_bank
       xrsp_valid_o = 1'b1;
       xrsp_o       = '0;
       xrsp_o.kind  = RZ_XRSP_DRAIN_CMD;
-      xrsp_o.bank  = BankIdW'(BankIndex);
+      xrsp_o.bank  = bank_index_i;
       xrsp_cu_o    = CuIdW'(cmd_index);
       xrsp_lane_o  = RZ_LANE_RESERVED;
     end
@@ -813,12 +845,12 @@ module rz_l2_bank
   ) && (d_req.kind == RZ_XREQ_ATOMIC);
 
   rz_l2_walk #(
-      .BankIndex(BankIndex),
-      .BankBits (BankBits),
-      .WbCountW (WbCountW)
+      .BankBits(BankBits),
+      .WbCountW(WbCountW)
   ) u_walk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .bank_index_i (bank_index_i),
       .fence_i      (dec_walk_fence),
       .atomic_i     (dec_walk_atomic),
       .req_i        (d_req),
@@ -844,6 +876,8 @@ module rz_l2_bank
       .wb_pop_i     (mem_wb_valid_o && mem_wb_ready_i),
       .drain_req_o  (mem_drain_req_o),
       .drain_done_i (mem_drain_done_i),
+      .hold_set_o   (walk_hold_set),
+      .hold_ways_o  (walk_hold_ways),
       .busy_o       (walk_busy),
       .invalidate_o (walk_invalidate),
       .det_o        (walk_det)
@@ -997,6 +1031,12 @@ module rz_l2_bank
   alloc_way_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_alloc || dec_tag_write |-> !d_lines[dec_way].pending);
+  held_way_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid && (dec_alloc || dec_tag_write) |-> !walk_held[dec_way]);
+  visit_finds_way_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid && (d_src == L2_SRC_WALK) |-> !d_lines[d_way].pending);
   command_with_credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_send |-> $onehot(
       cmd_grant
