@@ -165,6 +165,8 @@ module rz_l2_bank
   logic       [     MshrIdW-1:0] alloc_index;
   logic                          replay_free;
   logic                          fill_failed;
+  logic                          fill_merge;
+  logic       [   LineBytes-1:0] fill_keep;
   logic                          rd_block;
   logic       [   LineAddrW-1:0] rd_line;
   logic       [     MshrIdW-1:0] rd_mshr;
@@ -210,6 +212,7 @@ module rz_l2_bank
   l2_line_t                      update_line;
   logic                          dec_touch;
   logic                          dec_alloc;
+  logic                          dec_merge;
 
   rz_l2_tag_stage #(
       .NumCu      (NumCu),
@@ -379,6 +382,7 @@ module rz_l2_bank
       .commit_o         (dec_commit),
       .join_o           (dec_join),
       .alloc_o          (dec_alloc),
+      .merge_o          (dec_merge),
       .way_o            (dec_way),
       .data_read_o      (dec_data_read),
       .state_write_o    (dec_state_write),
@@ -409,6 +413,33 @@ module rz_l2_bank
 
   assign d_fill = d_valid && (d_src == L2_SRC_FILL);
   assign d_fill_install = d_fill && d_fill_last && !fill_failed;
+
+  // Keep mask of a merged line. Its dirty row is read in M and arrives in A,
+  // where it is written to the MSHR.
+  logic                 keep_m_valid_q;
+  logic [MshrIdW-1:0]   keep_m_index_q;
+  logic [ L2WayW-1:0]   keep_m_way_q;
+  logic                 keep_a_valid_q;
+  logic [MshrIdW-1:0]   keep_a_index_q;
+  logic [ L2WayW-1:0]   keep_a_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_m_valid_q <= 1'b0;
+      keep_m_index_q <= '0;
+      keep_m_way_q   <= '0;
+      keep_a_valid_q <= 1'b0;
+      keep_a_index_q <= '0;
+      keep_a_way_q   <= '0;
+    end else begin
+      keep_m_valid_q <= dec_merge;
+      keep_m_index_q <= alloc_index;
+      keep_m_way_q   <= dec_way;
+      keep_a_valid_q <= keep_m_valid_q;
+      keep_a_index_q <= keep_m_index_q;
+      keep_a_way_q   <= keep_m_way_q;
+    end
+  end
 
   // Scope-mismatch detector slice
   localparam int unsigned DetSlotW = rz_clog2(Cfg.num_cu * Cfg.sync_slots);
@@ -513,7 +544,7 @@ module rz_l2_bank
       update_valid = d_fill_install;
       update_way = d_way;
       update_line.pending = 1'b1;
-      update_line.state = L2_CLEAN;
+      update_line.state = fill_merge ? L2_DIRTY : L2_CLEAN;
     end
   end
 
@@ -566,6 +597,7 @@ module rz_l2_bank
       .alloc_i            (dec_alloc),
       .alloc_line_i       (d_line),
       .alloc_way_i        (dec_way),
+      .alloc_merge_i      (dec_merge),
       .join_i             (dec_join),
       .join_index_i       (d_cam_index),
       .target_i           (d_req),
@@ -585,6 +617,11 @@ module rz_l2_bank
       .fill_last_i        (d_fill_last),
       .fill_err_i         (d_fill_err),
       .fill_failed_o      (fill_failed),
+      .fill_merge_o       (fill_merge),
+      .fill_keep_o        (fill_keep),
+      .keep_write_i       (keep_a_valid_q),
+      .keep_index_i       (keep_a_index_q),
+      .keep_mask_i        (late_dirty_row[keep_a_way_q]),
       .replay_valid_o     (replay_valid),
       .replay_target_o    (replay_target),
       .replay_index_o     (replay_index),
@@ -624,6 +661,7 @@ module rz_l2_bank
       .set_i         (d_set),
       .way_i         (d_fill ? d_way : dec_way),
       .fill_data_i   (d_fill_data),
+      .fill_keep_i   (fill_keep),
       .read_line_o   (read_line),
       .push_i        (w_valid),
       .push_set_i    (w_set),
@@ -997,6 +1035,12 @@ module rz_l2_bank
   alloc_way_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dec_alloc || dec_tag_write |-> !d_lines[dec_way].pending);
+  merge_on_partial_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_merge |-> dec_alloc && dec_dirty_read && (d_lines[dec_way].state == L2_PARTIAL));
+  keep_row_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep_m_valid_q |-> row_dirty_read && (m_way == keep_m_way_q));
   command_with_credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_send |-> $onehot(
       cmd_grant

@@ -1,6 +1,7 @@
 // L2 data array: four sub-banks interleaved by set[1:0], each two 256-bit
 // halves of single-port RAM, and the write-retire buffer. The D stage reads a
-// whole line or writes one fill beat into a half. Merged lines from the W
+// whole line or writes one fill beat into a half, skipping the dirty bytes of
+// a partial line that the fill completes. Merged lines from the W
 // stage wait in the retire buffer and are written to any sub-bank the D stage
 // leaves idle. Reads of a line that is still in the buffer, or being pushed
 // into it, are served from there.
@@ -21,6 +22,7 @@ module rz_l2_data
     input logic [L2SetW-1:0] set_i,
     input logic [L2WayW-1:0] way_i,
     input logic [ BeatW-1:0] fill_data_i,
+    input logic [LineBytes-1:0] fill_keep_i,
 
     // Line read in the previous cycle
     output logic [LineW-1:0] read_line_o,
@@ -37,6 +39,7 @@ module rz_l2_data
   localparam int unsigned RamDepth = (L2Sets / L2SubBanks) * L2Ways;
   localparam int unsigned RamAddrW = L2RowW + L2WayW;
   localparam int unsigned IndexW = (RetireDepth > 1) ? $clog2(RetireDepth) : 1;
+  localparam int unsigned BeatBytes = BeatW / 8;
 
   // Retire entries
   logic [RetireDepth-1:0] entry_valid_q;
@@ -55,6 +58,11 @@ module rz_l2_data
   logic                   push_free_found;
   logic [     IndexW-1:0] push_free_index;
   logic                   push_hits_access;
+
+  // Bytes of the beat that a fill leaves alone
+  logic [BeatBytes-1:0] fill_keep;
+
+  assign fill_keep = fill_half_i ? fill_keep_i[LineBytes-1:BeatBytes] : fill_keep_i[BeatBytes-1:0];
 
   assign access = read_i || fill_i;
   assign access_sub = set_i[L2SubW-1:0];
@@ -112,8 +120,11 @@ module rz_l2_data
       if (push_i && push_match[i]) begin
         entry_line_q[i] <= push_line_i;
       end else if (fill_i && access_match[i]) begin
-        if (fill_half_i) entry_line_q[i][LineW-1:BeatW] <= fill_data_i;
-        else entry_line_q[i][BeatW-1:0] <= fill_data_i;
+        for (int unsigned b = 0; b < BeatBytes; b++) begin
+          if (!fill_keep[b]) begin
+            entry_line_q[i][(BeatBytes*32'(fill_half_i)+b)*8+:8] <= fill_data_i[b*8+:8];
+          end
+        end
       end
     end
     if (push_i && (push_match == '0)) begin
@@ -141,35 +152,39 @@ module rz_l2_data
     assign pop_here = pop && (pop_sub == L2SubW'(sub));
 
     for (genvar half = 0; half < 2; half++) begin : g_half
-      logic                req;
-      logic                we;
-      logic [RamAddrW-1:0] addr;
-      logic [   BeatW-1:0] wdata;
+      logic                 req;
+      logic                 we;
+      logic [ RamAddrW-1:0] addr;
+      logic [BeatBytes-1:0] byte_en;
+      logic [    BeatW-1:0] wdata;
 
       always_comb begin
         if (access_here) begin
-          req   = read_i || (fill_half_i == 1'(half));
-          we    = fill_i;
-          addr  = {set_i[L2SetW-1:L2SubW], way_i};
-          wdata = fill_data_i;
+          req     = read_i || (fill_half_i == 1'(half));
+          we      = fill_i;
+          addr    = {set_i[L2SetW-1:L2SubW], way_i};
+          byte_en = ~fill_keep;
+          wdata   = fill_data_i;
         end else begin
-          req   = pop_here;
-          we    = pop_here;
-          addr  = {entry_set_q[pop_index][L2SetW-1:L2SubW], entry_way_q[pop_index]};
-          wdata = entry_line_q[pop_index][half*BeatW+:BeatW];
+          req     = pop_here;
+          we      = pop_here;
+          addr    = {entry_set_q[pop_index][L2SetW-1:L2SubW], entry_way_q[pop_index]};
+          byte_en = '1;
+          wdata   = entry_line_q[pop_index][half*BeatW+:BeatW];
         end
       end
 
-      rz_ram_sp #(
+      rz_l2_data_ram #(
           .Depth(RamDepth),
           .Width(BeatW)
       ) u_ram (
-          .clk_i  (clk_i),
-          .req_i  (req),
-          .we_i   (we),
-          .addr_i (addr),
-          .wdata_i(wdata),
-          .rdata_o(rdata[sub][half])
+          .clk_i    (clk_i),
+          .req_i    (req),
+          .we_i     (we),
+          .addr_i   (addr),
+          .byte_en_i(byte_en),
+          .wdata_i  (wdata),
+          .rdata_o  (rdata[sub][half])
       );
     end
   end

@@ -2,6 +2,8 @@
 // It compares the tag row read in T, picks a victim, and decides whether the
 // access hits, joins an MSHR, allocates one, installs a partial line or is
 // answered with retry, with every row, state and data action that follows.
+// A read or atomic that needs clean bytes of a partial line allocates an
+// MSHR on the line's own way, and the fill merges under the dirty bytes.
 // It also decides walk visits and the start of system-scope fences and
 // atomics, which the walk engine finishes.
 module rz_l2_decide
@@ -47,6 +49,7 @@ module rz_l2_decide
     output logic commit_o,
     output logic join_o,
     output logic alloc_o,
+    output logic merge_o,
     output logic [L2WayW-1:0] way_o,
     output logic data_read_o,
     output logic state_write_o,
@@ -168,6 +171,7 @@ module rz_l2_decide
   logic                      dec_commit;
   logic                      dec_join;
   logic                      dec_alloc;
+  logic                      dec_merge;
   logic      [   L2WayW-1:0] dec_way;
   logic                      dec_data_read;
   logic                      dec_state_write;
@@ -211,6 +215,7 @@ module rz_l2_decide
     dec_commit      = 1'b0;
     dec_join        = 1'b0;
     dec_alloc       = 1'b0;
+    dec_merge       = 1'b0;
     dec_way         = hit_way;
     dec_data_read   = 1'b0;
     dec_state_write = 1'b0;
@@ -348,20 +353,19 @@ module rz_l2_decide
           dec_state_write = !d_amo_load;
         end
       end else if (hit_any) begin
-        // Partial line without the bytes asked for: write back its dirty
-        // bytes and fetch the line into the same way.
-        if (alloc_ok_i && wb_room_i) begin
+        // Partial line without the bytes asked for. The way stays partial
+        // and keeps its dirty bytes while the fill brings in the rest. The
+        // dirty row is read late in M for the MSHR's keep mask.
+        if (alloc_ok_i) begin
           dec_commit = 1'b1;
           dec_alloc = 1'b1;
+          dec_merge = 1'b1;
           dec_touch = 1'b1;
           dec_state_write = 1'b1;
-          dec_data_read = 1'b1;
-          dec_evict = 1'b1;
-          dec_evict_late = d_read;
-          dec_dirty_read = d_read;
+          dec_dirty_read = 1'b1;
         end else begin
           dec_retry  = 1'b1;
-          dec_refuse = !alloc_ok_i;
+          dec_refuse = 1'b1;
         end
       end else begin
         // Miss
@@ -405,7 +409,7 @@ module rz_l2_decide
     dec_line = lines_i[dec_way];
     if (dec_alloc) begin
       dec_line.pending = 1'b1;
-      dec_line.state   = L2_INVALID;
+      if (!dec_merge) dec_line.state = L2_INVALID;
     end else if (dec_dirty_write) begin
       if (!dec_tag_write) dec_new_mask = base_mask | d_write_mask;
       if (dec_new_mask == '1) dec_line.state = L2_DIRTY;
@@ -434,6 +438,7 @@ module rz_l2_decide
   assign commit_o = dec_commit;
   assign join_o = dec_join;
   assign alloc_o = dec_alloc;
+  assign merge_o = dec_merge;
   assign way_o = dec_way;
   assign data_read_o = dec_data_read;
   assign state_write_o = dec_state_write;

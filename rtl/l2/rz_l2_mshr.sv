@@ -3,7 +3,8 @@
 // a target RAM at {entry, slot}. After the last fill beat the replay engine
 // feeds the targets back into the pipeline in order, and the last one to leave
 // the D stage frees the entry. Freed entries go round-robin to CUs that were
-// refused one before anyone else may take them.
+// refused one before anyone else may take them. An entry that completes a
+// partial line keeps the line's dirty mask, so its fill skips those bytes.
 module rz_l2_mshr
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -38,6 +39,7 @@ module rz_l2_mshr
     input  logic                    alloc_i,
     input  logic    [LineAddrW-1:0] alloc_line_i,
     input  logic    [   L2WayW-1:0] alloc_way_i,
+    input  logic                    alloc_merge_i,
     input  logic                    join_i,
     input  logic    [  MshrIdW-1:0] join_index_i,
     input  l2_req_t                 target_i,
@@ -59,6 +61,13 @@ module rz_l2_mshr
     input  logic                 fill_last_i,
     input  logic                 fill_err_i,
     output logic                 fill_failed_o,
+    output logic                 fill_merge_o,
+    output logic [LineBytes-1:0] fill_keep_o,
+
+    // Dirty mask of a merged line, read late and written after the allocation
+    input logic                 keep_write_i,
+    input logic [  MshrIdW-1:0] keep_index_i,
+    input logic [LineBytes-1:0] keep_mask_i,
 
     // Replays into the tag stage
     output logic                  replay_valid_o,
@@ -90,6 +99,7 @@ module rz_l2_mshr
   logic [   L2WayW-1:0] way_q        [NumMshr];
   logic [  NumMshr-1:0] filled_q;
   logic [  NumMshr-1:0] err_q;
+  logic [  NumMshr-1:0] merge_q;
   logic [  NumMshr-1:0] queued_q;
   logic [ L2CountW-1:0] count_q      [NumMshr];
   logic [ L2CountW-1:0] next_q       [NumMshr];
@@ -266,6 +276,27 @@ module rz_l2_mshr
   assign replay_way_o = way_q[replay_index_q];
   assign replay_err_o = err_q[replay_index_q];
 
+  // Keep masks of merged lines. The mask is written two cycles after the
+  // allocation and read in the cycle before each fill beat reaches D, which
+  // is always later because the memory read leaves after the allocation.
+  logic [LineBytes-1:0] keep_rdata;
+
+  rz_ram_1r1w #(
+      .Depth(NumMshr),
+      .Width(LineBytes)
+  ) u_keep_ram (
+      .clk_i  (clk_i),
+      .we_i   (keep_write_i),
+      .waddr_i(keep_index_i),
+      .wdata_i(keep_mask_i),
+      .re_i   (merge_q[fill_query_index_i]),
+      .raddr_i(fill_query_index_i),
+      .rdata_o(keep_rdata)
+  );
+
+  assign fill_merge_o = merge_q[fill_index_i];
+  assign fill_keep_o  = fill_merge_o ? keep_rdata : '0;
+
   // Memory reads in allocation order
   logic                         rd_fifo_valid;
   mshr_index_t                  rd_head;
@@ -297,6 +328,7 @@ module rz_l2_mshr
       valid_q      <= '0;
       filled_q     <= '0;
       err_q        <= '0;
+      merge_q      <= '0;
       queued_q     <= '0;
       free_count_q <= FreeW'(NumMshr);
       for (int unsigned i = 0; i < NumMshr; i++) begin
@@ -328,6 +360,7 @@ module rz_l2_mshr
         way_q[alloc_index_o]    <= alloc_way_i;
         filled_q[alloc_index_o] <= 1'b0;
         err_q[alloc_index_o]    <= 1'b0;
+        merge_q[alloc_index_o]  <= alloc_merge_i;
         count_q[alloc_index_o]  <= L2CountW'(1);
         next_q[alloc_index_o]   <= '0;
       end
@@ -386,6 +419,28 @@ module rz_l2_mshr
       rd_valid_o && !rd_ready_i && !rd_block_i |=> rd_fifo_valid && $stable(
       rd_head
   ));
+
+  // A fill beat of a merged line finds its keep mask written
+  logic [NumMshr-1:0] keep_known_q;
+  logic               keep_read_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_known_q      <= '0;
+      keep_read_known_q <= 1'b0;
+    end else begin
+      if (alloc_i) keep_known_q[alloc_index_o] <= 1'b0;
+      if (keep_write_i) keep_known_q[keep_index_i] <= 1'b1;
+      keep_read_known_q <= keep_known_q[fill_query_index_i];
+    end
+  end
+
+  keep_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_i && merge_q[fill_index_i] |-> keep_read_known_q);
+  keep_for_merge_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep_write_i |-> valid_q[keep_index_i] && merge_q[keep_index_i] && !filled_q[keep_index_i]);
 `endif
 
 endmodule
