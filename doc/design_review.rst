@@ -118,16 +118,21 @@ Findings of the first review
      - Y's release store allocates a partial line for flag F, and X's acquire
        of F misses to memory.
      - high
-     - Word accesses hit a partial line when their bytes are dirty.
-     - ``dr14_partial_flag`` (top), ``dr14`` (bank unit)
+     - Word accesses hit a partial line when their bytes are dirty. Other
+       reads of a partial line merge the fill under the dirty bytes, with one
+       memory read and no write-back.
+     - ``dr14_partial_flag`` (top), ``dr14``, ``merge_read`` and
+       ``merge_join`` (bank unit)
    * - DR15
      - A fill returns SLVERR while a drain write waits in its target list, and
        the acknowledged write is dropped.
      - high
      - Writes in the target list are still performed as a partial dirty line.
-       Reads and atomics get the error.
-     - ``dr15`` (bank unit). ``err_axi_rd`` (top) is a known failure until
-       system scope writes the L2 back for its final memory check
+       Reads and atomics get the error. A partial line whose merged fill
+       fails keeps its dirty bytes.
+     - ``dr15`` and ``merge_error`` (bank unit). ``err_axi_rd`` (top) is a
+       known failure until system scope writes the L2 back for its final
+       memory check
    * - DR16
      - At a bank with full MSHRs, Y's load at its crosspoint head loses every
        freed MSHR to other CUs, and a drain line behind it waits without

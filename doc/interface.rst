@@ -410,7 +410,8 @@ Errors
      - ``ERR_STATUS.AXI_WR``, with port and address
 
 A line whose fill failed is not installed, so a later access retries the
-memory read.
+memory read. A partial line whose fill failed keeps its dirty bytes and stays
+partial.
 
 AXI4 memory ports
 -----------------

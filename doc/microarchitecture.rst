@@ -174,12 +174,32 @@ Tags and dirty masks are stored one row per set, split over four sub-banks by
 ``set[1:0]`` like the data. A read hit never touches the dirty-mask RAM, and a
 dirty mask only counts while its line is partial or dirty.
 
-A line read that finds a partial line does not merge the fill under the dirty
-bytes. The bank writes the dirty bytes back, refetches the line into the same
-way, and holds the memory read until that write-back has reached the memory
-port, which then orders the read behind the write's B response. The rule that
-a fill never overwrites dirty bytes therefore holds trivially, at the cost of
-one extra write-back on this rare path.
+A line read that finds a partial line, or an atomic whose word is not dirty
+there, allocates an MSHR on the line's own way. The way stays partial and
+keeps its dirty bytes while the fill is in flight, and later accesses to the
+line join the target list as they do for any miss. The fill writes only the
+bytes that are not dirty, so the line becomes full and stays dirty, and the
+targets then replay in order. The dirty mask is left as it was, so a later
+write-back still carries only the written bytes in its strobe. There is no
+write-back on this path and exactly one memory read.
+
+For example, a producer's store to bytes 8 to 15 of line L allocates a partial
+line without a fetch. A consumer's line read of L then reads L from memory
+once and gets bytes 8 to 15 from the store and the other 56 bytes from memory.
+
+The MSHR keeps the bytes its fill must skip in a 64-entry keep RAM. A line
+read does not read the dirty row in T, so the allocation reads it late in M,
+as a read miss with a dirty victim does, and writes it to the keep RAM from
+A. The first fill beat is read from the keep RAM at least one cycle after
+that, because the memory read leaves only after the allocation. The data
+RAMs take a byte write mask for the fill, and a fill into a line that is
+still in the write-retire buffer updates the buffered copy with the same
+mask.
+
+If the fill of such a line fails, the line is not installed. It stays partial
+with its dirty bytes, reads and atomics in the target list get the error, and
+writes in it are performed on the partial line. The next read of the line
+fetches it again.
 
 Each MSHR has four targets, held in a 256-entry RAM. A write is acknowledged
 when it joins a list. A request to an MSHR whose fill failed retries until

@@ -111,8 +111,6 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
   has been proved equivalent or covered by a new test yet.
 - `bash .ci/run` took 51 minutes on a clean clone on this machine, most of
   it in the mutant runs, against an aim of ten.
-- A line read that finds a partial line in the L2 writes the dirty bytes back
-  and refetches the line instead of merging the fill.
 - The throughput figure comes from each CU streaming its own lines, not from
   uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
   bank only 0.4 flits per cycle, because a CU's next head waits for the
