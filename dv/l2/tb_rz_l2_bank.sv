@@ -115,6 +115,9 @@ module tb_rz_l2_bank;
   int unsigned     drains = 0;
   int unsigned     sys_checks = 0;
   int unsigned     commands = 0;
+  int unsigned     merges = 0;
+  int unsigned     merge_fills = 0;
+  int unsigned     retire_fills = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -215,6 +218,7 @@ module tb_rz_l2_bank;
   bit              command_slot         [NumCu];
   answer_t         answers              [    $];
   data_t           seen_data            [int unsigned];
+  bit              seen_err             [int unsigned];
   int unsigned     outstanding_ids      [NumCu];
   longint unsigned last_rsp_latency = 0;
   longint unsigned max_hit_latency = 0;
@@ -565,6 +569,7 @@ module tb_rz_l2_bank;
     if (exp.acquire_type) acquires_out[xrsp_cu]--;
     check_memory(exp);
     seen_data[key]   = xrsp.data;
+    seen_err[key]    = xrsp.err;
     last_rsp_latency = cycle - exp.accept_cycle + 1;
     if (xrsp.kind != exp.kind) begin
       fail($sformatf("cu %0d id %0d kind %0d, expected %0d", xrsp_cu, xrsp.id, xrsp.kind, exp.kind
@@ -824,6 +829,15 @@ module tb_rz_l2_bank;
         drain_pulse = 1'b1;
       end
       if (mem_drain_done) drain_open = 1'b0;
+    end
+  end
+
+  // Coverage of the partial-line fill merge, read from the bank
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.dec_merge) merges++;
+      if (dut.d_fill_install && dut.fill_merge) merge_fills++;
+      if (dut.u_data.fill_i && (dut.u_data.access_match != '0)) retire_fills++;
     end
   end
 
@@ -1229,6 +1243,7 @@ module tb_rz_l2_bank;
     lat_max = 300;
     random_traffic(200, 24, 6, with_poison);
     run_until_idle("random", 2000000);
+    if (merge_fills == 0) fail("no fill merged under a partial line");
     offer_pct = 100;
     credit_pct = 100;
     rd_ready_pct = 100;
@@ -1384,7 +1399,7 @@ module tb_rz_l2_bank;
     read_back("walk_inval");
   endtask
 
-  // An invalidate walk meets a partial line whose refetch is in flight, a
+  // An invalidate walk meets a partial line whose fill is in flight, a
   // store joined to that miss, and a store joined to a plain read miss
   task automatic test_walk_dr17();
     line_t partial;
@@ -1499,6 +1514,195 @@ module tb_rz_l2_bank;
     read_back("walk_race");
   endtask
 
+  // Flush every dirty line and return the strobe each line was written with
+  task automatic flush_strobes(int unsigned cu, string name);
+    wb_strb_seen.delete();
+    fence_sys(cu, RZ_ORD_RELEASE);
+    run_until_idle(name);
+  endtask
+
+  // A full-line read of a partial line: one memory read, no write-back, the
+  // line ends full and dirty with its own dirty mask
+  task automatic test_merge_read();
+    logic [LineBytes-1:0] masks[4];
+    line_t lines[4];
+    int unsigned reads_before;
+    int unsigned wbs_before;
+    longint unsigned latency;
+    masks[0] = 64'h0000_0000_0000_ff00;
+    masks[1] = 64'hff00_0000_0000_0000;
+    masks[2] = 64'h0000_000f_f000_0000;
+    masks[3] = 64'h8421_8421_8421_8421;
+    lat_min = 40;
+    lat_max = 40;
+    foreach (lines[i]) begin
+      lines[i] = make_line(1100 + i, 30 + i);
+      write(i, lines[i], masks[i], random_data());
+      run_until_idle("merge_read store");
+      reads_before = mem_reads;
+      wbs_before = mem_wbs;
+      read(4 + i, lines[i]);
+      run_until_idle("merge_read read");
+      latency = last_rsp_latency;
+      $display("INFO merge_read: full-line read of a partial line (mask %h) %0d cycles", masks[i],
+               latency);
+      if (mem_reads - reads_before != 1) begin
+        fail($sformatf("%0d memory reads for one partial line", mem_reads - reads_before));
+      end
+      if (mem_wbs != wbs_before) fail("partial line written back before its read");
+      // Now a full line, so a second read hits
+      reads_before = mem_reads;
+      read(8 + i, lines[i]);
+      run_until_idle("merge_read hit");
+      if (mem_reads != reads_before) fail("merged line missed again");
+    end
+    if (merge_fills != 4) fail($sformatf("%0d merged fills, expected 4", merge_fills));
+    // Only the written bytes are dirty
+    flush_strobes(12, "merge_read flush");
+    foreach (lines[i]) begin
+      if (!wb_strb_seen.exists(lines[i])) fail($sformatf("merged line %h not dirty", lines[i]));
+      else if (wb_strb_seen[lines[i]] != masks[i]) begin
+        fail($sformatf("line %h strobe %h, expected %h", lines[i], wb_strb_seen[lines[i]], masks[i]
+             ));
+      end
+      if (acked_get(lines[i]) != gold_get(lines[i])) fail($sformatf("line %h wrong in memory", lines[i]));
+    end
+    read_back("merge_read");
+  endtask
+
+  // A second store and an atomic join the merge while its fill is held
+  task automatic test_merge_join();
+    line_t line;
+    logic [LineBytes-1:0] mask;
+    int unsigned reads_before;
+    int unsigned wbs_before;
+    int unsigned key_read;
+    int unsigned key_write;
+    int unsigned key_atomic;
+    for (int unsigned round = 0; round < 4; round++) begin
+      line = make_line(1200 + round, 40 + round);
+      mask = LineBytes'(64'h00ff) << (8 * round);
+      write(0, line, mask, random_data());
+      run_until_idle("merge_join store");
+      reads_before = mem_reads;
+      wbs_before = mem_wbs;
+      hold_fills = 1'b1;
+      read(1, line);
+      key_read = last_key(1);
+      repeat (20) @(posedge clk);
+      write(2, line, 64'h0ff0_0000_0000_0000 >> (4 * round), random_data());
+      key_write = last_key(2);
+      atomic(3, line, 32 + 8 * (round % 2), RZ_AMO_ADD, round % 2, 64'h1_0000_0001);
+      key_atomic = last_key(3);
+      repeat (40) @(posedge clk);
+      if (!seen_data.exists(key_write)) fail("store was not acknowledged on joining");
+      if (seen_data.exists(key_read) || seen_data.exists(key_atomic)) begin
+        fail("target answered before the fill");
+      end
+      if (mem_reads - reads_before != 1) fail("no single memory read while the fill was held");
+      hold_fills = 1'b0;
+      run_until_idle("merge_join");
+      if (mem_reads - reads_before != 1) begin
+        fail($sformatf("%0d memory reads for one merge", mem_reads - reads_before));
+      end
+      if (mem_wbs != wbs_before) fail("partial line written back during the merge");
+    end
+    if (merge_fills != 4) fail($sformatf("%0d merged fills, expected 4", merge_fills));
+    read_back("merge_join");
+  endtask
+
+  // A read error on a merge leaves the line partial with its dirty bytes,
+  // errors the read and still performs the joined store
+  task automatic test_merge_error();
+    line_t lines[6];
+    logic [LineBytes-1:0] masks[6];
+    int unsigned key_read[6];
+    int unsigned key_again[6];
+    int unsigned wbs_before;
+    lat_min = 60;
+    lat_max = 80;
+    foreach (lines[i]) begin
+      lines[i] = make_line(1300 + i, 50 + i);
+      masks[i] = (LineBytes'(64'hf) << (4 * i)) | (LineBytes'(64'hff) << (48 - 4 * i));
+      write(i, lines[i], masks[i], random_data());
+    end
+    run_until_idle("merge_error store");
+    wbs_before = mem_wbs;
+    // A read that joins before the error gets it too, one that comes after
+    // the MSHR has drained fetches again
+    foreach (lines[i]) begin
+      poison_once[lines[i]] = 1'b1;
+      poisoned[lines[i]] = 1'b1;
+      read(i, lines[i]);
+      key_read[i] = last_key(i);
+      write(6 + i, lines[i], LineBytes'(64'hff) << (8 * (i % 4) + 16), random_data());
+      read(12 + (i % 4), lines[i]);
+    end
+    run_until_idle("merge_error");
+    if (fill_errors != 6) fail($sformatf("%0d read errors injected, expected 6", fill_errors));
+    if (mem_wbs != wbs_before) fail("partial line written back on a failed merge");
+    foreach (lines[i]) begin
+      if (!seen_err.exists(key_read[i]) || !seen_err[key_read[i]]) begin
+        fail($sformatf("read of line %h got no error", lines[i]));
+      end
+      masks[i] |= LineBytes'(64'hff) << (8 * (i % 4) + 16);
+    end
+    // The line kept its dirty bytes and the store, and the next read merges
+    foreach (lines[i]) begin
+      read(i, lines[i]);
+      key_again[i] = last_key(i);
+    end
+    run_until_idle("merge_error again");
+    foreach (lines[i]) begin
+      if (!seen_err.exists(key_again[i]) || seen_err[key_again[i]]) begin
+        fail($sformatf("read of line %h after the error did not merge", lines[i]));
+      end
+    end
+    if (mem_wbs != wbs_before) fail("partial line written back on the second merge");
+    flush_strobes(7, "merge_error flush");
+    foreach (lines[i]) begin
+      if (!wb_strb_seen.exists(lines[i])) fail($sformatf("line %h lost its dirty bytes", lines[i]));
+      else if (wb_strb_seen[lines[i]] != masks[i]) begin
+        fail($sformatf("line %h strobe %h, expected %h", lines[i], wb_strb_seen[lines[i]], masks[i]
+             ));
+      end
+    end
+    read_back("merge_error");
+  endtask
+
+  // Fills that find their partial line still in the write-retire buffer. A
+  // stream of read hits to the same data sub-bank keeps the buffer from
+  // retiring the store before the fill arrives.
+  task automatic test_merge_retire();
+    line_t warm[16];
+    line_t line;
+    int unsigned reads_before;
+    lat_min = 2;
+    lat_max = 4;
+    foreach (warm[i]) begin
+      warm[i] = make_line(1400 + i % 4, 1 + 4 * (i / 4));
+      read(i, warm[i]);
+    end
+    run_until_idle("merge_retire warm");
+    for (int unsigned round = 0; round < 32; round++) begin
+      line = make_line(1500 + round, 17 + 4 * (round % 4));
+      reads_before = mem_reads;
+      write(0, line, LineBytes'(64'hff) << (8 * (round % 8)), random_data());
+      read(0, line);
+      for (int unsigned n = 0; n < 6; n++) begin
+        for (int unsigned cu = 1; cu < NumCu; cu++) read(cu, warm[(n * 5 + cu) % 16]);
+      end
+      run_until_idle("merge_retire");
+      if (mem_reads - reads_before != 1) begin
+        fail($sformatf("%0d memory reads in round %0d, expected 1", mem_reads - reads_before, round));
+      end
+    end
+    $display("INFO merge_retire: %0d of %0d merged fills met their line in the retire buffer",
+             retire_fills, merge_fills);
+    if (retire_fills == 0) fail("no fill met its line in the retire buffer");
+    read_back("merge_retire");
+  endtask
+
   // Main
   string test_name;
 
@@ -1542,6 +1746,10 @@ module tb_rz_l2_bank;
       "walk_dr17": test_walk_dr17();
       "sys_atomic": test_sys_atomic();
       "walk_race": test_walk_race();
+      "merge_read": test_merge_read();
+      "merge_join": test_merge_join();
+      "merge_error": test_merge_error();
+      "merge_retire": test_merge_retire();
       default: fail({"unknown test ", test_name});
     endcase
 
@@ -1549,6 +1757,8 @@ module tb_rz_l2_bank;
     $display("INFO %s: %0d commits, %0d retries, %0d responses, %0d reads, %0d write-backs",
              test_name, commits, retries, responses, mem_reads, mem_wbs);
     $display("INFO %s: %0d drain commands", test_name, commands);
+    $display("INFO %s: %0d merges, %0d merged fills, %0d fills into the retire buffer", test_name,
+             merges, merge_fills, retire_fills);
     if (errors == 0) $display("PASS l2/%s", test_name);
     else $display("FAIL l2/%s (%0d errors)", test_name, errors);
     $finish;
