@@ -20,7 +20,12 @@ extern "C" {
 #define ADDR_W 40u
 #define NUM_SOURCES (2u * NUM_PORTS + NUM_BANKS)
 
-enum { OP_READ = 0, OP_WRITE = 1, OP_ERROR = 2, OP_RESET = 3, OP_DONE = 4 };
+enum { OP_READ = 0, OP_WRITE = 1, OP_ERROR = 2, OP_RESET = 3, OP_DONE = 4, OP_RESET_MID = 5 };
+enum { MAINT_IDLE = 0, MAINT_L1 = 1, MAINT_BANKS = 2 };
+enum { EVT_PROMOTION = 0, EVT_DRAIN = 1, EVT_EVICT = 2, NUM_EVENTS = 3 };
+
+#define ALL_CU ((1u << NUM_CU) - 1u)
+#define ALL_BANKS ((1u << NUM_BANKS) - 1u)
 
 typedef struct {
   int kind;
@@ -29,6 +34,9 @@ typedef struct {
   uint32_t strb;
   uint32_t prot;
   uint32_t sources; /* error sources pulsed in the access cycle */
+  uint32_t flush_done; /* L1 flush-done pulses, same cycle */
+  uint32_t bank_done;  /* bank maintenance-done pulses, same cycle */
+  uint32_t events[NUM_EVENTS];
 } op_t;
 
 /* Model state */
@@ -39,6 +47,19 @@ static uint32_t capture_port;
 static uint32_t capture_bank;
 static uint32_t capture_cu;
 static uint64_t capture_addr;
+static uint32_t err_port;
+static uint32_t err_cu;
+static int maint_state;
+static int maint_invalidate;
+static uint32_t l1_done;
+static uint32_t banks_done;
+static uint32_t counters[NUM_EVENTS];
+
+/* Pulses the pending operation must cause */
+static int expect_flush_reqs;
+static int expect_bank_reqs;
+static int expect_bank_invalidate;
+static int expect_inval_reqs;
 
 static op_t pending;
 static int failures;
@@ -69,6 +90,21 @@ static void model_reset(void) {
   capture_bank = 0;
   capture_cu = 0;
   capture_addr = 0;
+  err_port = RZ_SCC_ERR_PORT_RESET;
+  err_cu = RZ_SCC_ERR_CU_RESET;
+  maint_state = MAINT_IDLE;
+  maint_invalidate = 0;
+  l1_done = 0;
+  banks_done = 0;
+  counters[EVT_PROMOTION] = RZ_SCC_EVT_PROMOTIONS_RESET;
+  counters[EVT_DRAIN] = RZ_SCC_EVT_DRAIN_CMDS_RESET;
+  counters[EVT_EVICT] = RZ_SCC_EVT_DET_EVICTIONS_RESET;
+}
+
+static uint32_t ones(uint32_t value) {
+  uint32_t count = 0;
+  for (; value; value &= value - 1u) count++;
+  return count;
 }
 
 static int mapped(uint32_t addr) {
@@ -82,6 +118,13 @@ static int mapped(uint32_t addr) {
     case RZ_SCC_ERR_ADDR_LO_OFFSET:
     case RZ_SCC_ERR_ADDR_HI_OFFSET:
     case RZ_SCC_IRQ_ENABLE_OFFSET:
+    case RZ_SCC_MAINT_CMD_OFFSET:
+    case RZ_SCC_ERR_PORT_OFFSET:
+    case RZ_SCC_ERR_CU_OFFSET:
+    case RZ_SCC_EVT_PROMOTIONS_OFFSET:
+    case RZ_SCC_EVT_DRAIN_CMDS_OFFSET:
+    case RZ_SCC_EVT_DET_EVICTIONS_OFFSET:
+    case RZ_SCC_EVT_CLEAR_OFFSET:
       return 1;
     default:
       return 0;
@@ -123,6 +166,18 @@ static uint32_t model_read(uint32_t addr) {
       return valid ? (uint32_t)(capture_addr >> 32) & RZ_SCC_ERR_ADDR_HI_ADDR_MASK : 0u;
     case RZ_SCC_IRQ_ENABLE_OFFSET:
       return irq_enable;
+    case RZ_SCC_MAINT_CMD_OFFSET:
+      return maint_state != MAINT_IDLE ? RZ_SCC_MAINT_CMD_BUSY_MASK : 0u;
+    case RZ_SCC_ERR_PORT_OFFSET:
+      return err_port;
+    case RZ_SCC_ERR_CU_OFFSET:
+      return err_cu;
+    case RZ_SCC_EVT_PROMOTIONS_OFFSET:
+      return counters[EVT_PROMOTION];
+    case RZ_SCC_EVT_DRAIN_CMDS_OFFSET:
+      return counters[EVT_DRAIN];
+    case RZ_SCC_EVT_DET_EVICTIONS_OFFSET:
+      return counters[EVT_EVICT];
     default:
       return 0;
   }
@@ -130,8 +185,24 @@ static uint32_t model_read(uint32_t addr) {
 
 /* A write first, then the errors of the same cycle, which win over a clear */
 static void model_apply(const op_t *op) {
+  uint32_t event_clear = 0;
+  expect_flush_reqs = 0;
+  expect_bank_reqs = 0;
+  expect_bank_invalidate = 0;
+  expect_inval_reqs = 0;
   if (op->kind == OP_WRITE && mapped(op->addr) && (op->prot & 1u)) {
     uint32_t mask = byte_mask(op->strb);
+    uint32_t command = op->data & (RZ_SCC_MAINT_CMD_FLUSH_MASK | RZ_SCC_MAINT_CMD_INVALIDATE_MASK);
+    if (op->addr == RZ_SCC_MAINT_CMD_OFFSET && (op->strb & 1u) && command != 0 &&
+        maint_state == MAINT_IDLE) {
+      maint_state = MAINT_L1;
+      maint_invalidate = (op->data & RZ_SCC_MAINT_CMD_INVALIDATE_MASK) != 0;
+      l1_done = 0;
+      expect_flush_reqs = 1;
+    }
+    if (op->addr == RZ_SCC_ERR_PORT_OFFSET) err_port &= ~(op->data & mask);
+    if (op->addr == RZ_SCC_ERR_CU_OFFSET) err_cu &= ~(op->data & mask);
+    if (op->addr == RZ_SCC_EVT_CLEAR_OFFSET && (op->strb & 1u)) event_clear = op->data & 7u;
     if (op->addr == RZ_SCC_WCB_CTRL_OFFSET) {
       mask &= RZ_SCC_WCB_CTRL_HIGH_WATER_MASK | RZ_SCC_WCB_CTRL_AGE_LIMIT_MASK;
       wcb_ctrl = (wcb_ctrl & ~mask) | (op->data & mask);
@@ -167,6 +238,34 @@ static void model_apply(const op_t *op) {
     if (rd) status |= RZ_SCC_ERR_STATUS_RD_ERR_MASK;
     if (wr) status |= RZ_SCC_ERR_STATUS_WR_ERR_MASK;
     if (amo) status |= RZ_SCC_ERR_STATUS_AMO_ERR_MASK;
+    err_port |= rd << RZ_SCC_ERR_PORT_AXI_RD_SHIFT;
+    err_port |= wr << RZ_SCC_ERR_PORT_AXI_WR_SHIFT;
+    for (uint32_t bank = 0; bank < NUM_BANKS; bank++) {
+      if (amo & (1u << bank)) err_cu |= 1u << rz_ctrl_source_cu((int)(2u * NUM_PORTS + bank));
+    }
+  }
+
+  /* Maintenance sequence */
+  if (maint_state == MAINT_L1) {
+    l1_done |= op->flush_done;
+    if (l1_done == ALL_CU) {
+      maint_state = MAINT_BANKS;
+      banks_done = 0;
+      expect_bank_reqs = 1;
+      expect_bank_invalidate = maint_invalidate;
+    }
+  } else if (maint_state == MAINT_BANKS) {
+    banks_done |= op->bank_done;
+    if (banks_done == ALL_BANKS) {
+      maint_state = MAINT_IDLE;
+      expect_inval_reqs = maint_invalidate;
+    }
+  }
+
+  /* Event counters wrap, a clear drops the old count only */
+  for (int e = 0; e < NUM_EVENTS; e++) {
+    if (event_clear & (1u << e)) counters[e] = 0;
+    counters[e] += ones(op->events[e]);
   }
 }
 
@@ -179,6 +278,19 @@ static op_t make(int kind, uint32_t addr, uint32_t data, uint32_t strb, uint32_t
   op.strb = strb;
   op.prot = prot;
   op.sources = sources;
+  op.flush_done = 0;
+  op.bank_done = 0;
+  for (int e = 0; e < NUM_EVENTS; e++) op.events[e] = 0;
+  return op;
+}
+
+static op_t with_pulses(op_t op, uint32_t flush_done, uint32_t bank_done, uint32_t promotions,
+                        uint32_t drains, uint32_t evictions) {
+  op.flush_done = flush_done;
+  op.bank_done = bank_done;
+  op.events[EVT_PROMOTION] = promotions;
+  op.events[EVT_DRAIN] = drains;
+  op.events[EVT_EVICT] = evictions;
   return op;
 }
 
@@ -190,15 +302,60 @@ static op_t make(int kind, uint32_t addr, uint32_t data, uint32_t strb, uint32_t
 #define SRC_RD(p) (1u << (p))
 #define SRC_WR(p) (1u << (NUM_PORTS + (p)))
 #define SRC_AMO(b) (1u << (2u * NUM_PORTS + (b)))
+#define L1_DONE(m) with_pulses(ERR(0), (m), 0, 0, 0, 0)
+#define BANK_DONE(m) with_pulses(ERR(0), 0, (m), 0, 0, 0)
+#define EVENTS(p, d, e) with_pulses(ERR(0), 0, 0, (p), (d), (e))
+#define RESET_MID(a, d) make(OP_RESET_MID, (a), (d), 0xF, 1, 0)
+#define MAINT RZ_SCC_MAINT_CMD_OFFSET
+#define FLUSH RZ_SCC_MAINT_CMD_FLUSH_MASK
+#define INVAL RZ_SCC_MAINT_CMD_INVALIDATE_MASK
 
 static const op_t directed[] = {
     /* Reset values */
     RD(RZ_SCC_ID_OFFSET), RD(RZ_SCC_VERSION_OFFSET), RD(RZ_SCC_BUILD0_OFFSET),
     RD(RZ_SCC_BUILD1_OFFSET), RD(RZ_SCC_WCB_CTRL_OFFSET), RD(RZ_SCC_ERR_STATUS_OFFSET),
     RD(RZ_SCC_ERR_ADDR_LO_OFFSET), RD(RZ_SCC_ERR_ADDR_HI_OFFSET), RD(RZ_SCC_IRQ_ENABLE_OFFSET),
+    RD(MAINT), RD(RZ_SCC_ERR_PORT_OFFSET), RD(RZ_SCC_ERR_CU_OFFSET),
+    RD(RZ_SCC_EVT_PROMOTIONS_OFFSET), RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET),
+    RD(RZ_SCC_EVT_DET_EVICTIONS_OFFSET), RD(RZ_SCC_EVT_CLEAR_OFFSET),
     /* Unmapped and misaligned offsets */
-    RD(0x014), RD(0x018), RD(0x01C), RD(0x030), RD(0x034), RD(0x038), RD(0x03C), RD(0x040),
-    RD(0xFFC), RD(0x001), RD(0x026), WR(0x014, 1), WR(0x030, 1),
+    RD(0x040), RD(0x044), RD(0xFFC), RD(0x001), RD(0x015), RD(0x026), RD(0x03E), WR(0x040, 1),
+    WR(0x016, 1), WR(0x031, 7),
+    /* Maintenance: refused and strobed-off writes start nothing */
+    WRU(MAINT, FLUSH), RD(MAINT), WRS(MAINT, FLUSH | INVAL, 0xE), RD(MAINT), WR(MAINT, 0), RD(MAINT),
+    /* Flush, with a write while busy ignored, then the L1s and banks answering in parts */
+    WR(MAINT, FLUSH), RD(MAINT), WR(MAINT, INVAL), RD(MAINT), L1_DONE(0x00FF), RD(MAINT),
+    L1_DONE(0x0100), L1_DONE(0xFE00), RD(MAINT), BANK_DONE(0x0F), RD(MAINT), BANK_DONE(0xF0),
+    RD(MAINT),
+    /* Invalidate-all, and both bits at once */
+    WR(MAINT, INVAL), L1_DONE(ALL_CU), BANK_DONE(ALL_BANKS), RD(MAINT),
+    WR(MAINT, FLUSH | INVAL), RD(MAINT), L1_DONE(ALL_CU), RD(MAINT), BANK_DONE(ALL_BANKS),
+    RD(MAINT),
+    /* A reset abandons a command */
+    WR(MAINT, FLUSH), L1_DONE(ALL_CU), make(OP_RESET, 0, 0, 0, 0, 0), RD(MAINT), WR(MAINT, INVAL),
+    L1_DONE(ALL_CU), BANK_DONE(ALL_BANKS), RD(MAINT),
+    /* Event counters, clears and read-only writes */
+    EVENTS(0x81, 0x01, 0xFF), RD(RZ_SCC_EVT_PROMOTIONS_OFFSET), RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET),
+    RD(RZ_SCC_EVT_DET_EVICTIONS_OFFSET), EVENTS(0xFF, 0xFF, 0x10), WR(RZ_SCC_EVT_PROMOTIONS_OFFSET, 0),
+    RD(RZ_SCC_EVT_PROMOTIONS_OFFSET), WRU(RZ_SCC_EVT_CLEAR_OFFSET, 7),
+    RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET), WRS(RZ_SCC_EVT_CLEAR_OFFSET, 7, 0xE),
+    RD(RZ_SCC_EVT_DET_EVICTIONS_OFFSET), WR(RZ_SCC_EVT_CLEAR_OFFSET, RZ_SCC_EVT_CLEAR_DRAIN_CMDS_MASK),
+    RD(RZ_SCC_EVT_PROMOTIONS_OFFSET), RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET),
+    RD(RZ_SCC_EVT_DET_EVICTIONS_OFFSET), RD(RZ_SCC_EVT_CLEAR_OFFSET),
+    with_pulses(WR(RZ_SCC_EVT_CLEAR_OFFSET, 7), 0, 0, 0x3, 0x1, 0x80),
+    RD(RZ_SCC_EVT_PROMOTIONS_OFFSET), RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET),
+    RD(RZ_SCC_EVT_DET_EVICTIONS_OFFSET), WR(RZ_SCC_EVT_CLEAR_OFFSET, 7),
+    /* Per-port and per-CU error bits */
+    ERR(SRC_RD(2)), RD(RZ_SCC_ERR_PORT_OFFSET), ERR(SRC_WR(1) | SRC_AMO(5) | SRC_AMO(0)),
+    RD(RZ_SCC_ERR_PORT_OFFSET), RD(RZ_SCC_ERR_CU_OFFSET), WRS(RZ_SCC_ERR_PORT_OFFSET, 0xFFFF, 0x1),
+    RD(RZ_SCC_ERR_PORT_OFFSET), WRU(RZ_SCC_ERR_CU_OFFSET, 0xFFFF), RD(RZ_SCC_ERR_CU_OFFSET),
+    make(OP_WRITE, RZ_SCC_ERR_PORT_OFFSET, 0xFFFF, 0xF, 1, SRC_WR(1)), RD(RZ_SCC_ERR_PORT_OFFSET),
+    WR(RZ_SCC_ERR_PORT_OFFSET, 0xFFFF), WR(RZ_SCC_ERR_CU_OFFSET, 0xFFFF), RD(RZ_SCC_ERR_CU_OFFSET),
+    WR(RZ_SCC_ERR_STATUS_OFFSET, 0xF),
+    /* Reset in the access phase of a write, then an access at once */
+    RESET_MID(RZ_SCC_WCB_CTRL_OFFSET, 0x00030002), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    RESET_MID(MAINT, FLUSH), RD(MAINT), RESET_MID(RZ_SCC_IRQ_ENABLE_OFFSET, 7),
+    WR(RZ_SCC_WCB_CTRL_OFFSET, 0x00000009), RD(RZ_SCC_IRQ_ENABLE_OFFSET),
     /* WCB_CTRL, strobes, clamping, privilege and read-only targets */
     WR(RZ_SCC_WCB_CTRL_OFFSET, 0x0ABCFFF0), RD(RZ_SCC_WCB_CTRL_OFFSET),
     WRS(RZ_SCC_WCB_CTRL_OFFSET, 0xFFFF0003, 0x1), RD(RZ_SCC_WCB_CTRL_OFFSET),
@@ -250,7 +407,10 @@ static op_t random_op(void) {
   static const uint32_t offsets[] = {
       RZ_SCC_WCB_CTRL_OFFSET,    RZ_SCC_ERR_STATUS_OFFSET,  RZ_SCC_ERR_ADDR_LO_OFFSET,
       RZ_SCC_ERR_ADDR_HI_OFFSET, RZ_SCC_IRQ_ENABLE_OFFSET,  RZ_SCC_ID_OFFSET,
-      RZ_SCC_BUILD1_OFFSET,      0x014u,                    0x034u};
+      RZ_SCC_BUILD1_OFFSET,      RZ_SCC_MAINT_CMD_OFFSET,   RZ_SCC_MAINT_CMD_OFFSET,
+      RZ_SCC_ERR_PORT_OFFSET,    RZ_SCC_ERR_CU_OFFSET,      RZ_SCC_EVT_PROMOTIONS_OFFSET,
+      RZ_SCC_EVT_DRAIN_CMDS_OFFSET, RZ_SCC_EVT_DET_EVICTIONS_OFFSET, RZ_SCC_EVT_CLEAR_OFFSET,
+      0x040u,                    0x01Eu};
   uint32_t pick = next_random() % 100u;
   uint32_t addr = offsets[next_random() % (sizeof(offsets) / sizeof(offsets[0]))];
   uint32_t sources;
@@ -262,15 +422,30 @@ static op_t random_op(void) {
                 (next_random() % 3u == 0) ? sources : 0);
   }
   if (pick < 99u) return make(OP_ERROR, 0, 0, 0, 0, sources ? sources : 1u);
+  if (next_random() % 2u) return make(OP_RESET_MID, addr, next_random(), 0xF, 1, 0);
   return make(OP_RESET, 0, 0, 0, 0, 0);
 }
 
+/* Done pulses only for a running command and a unit that has not answered,
+ * and events at random */
+static op_t add_random_pulses(op_t op) {
+  if (op.kind != OP_READ && op.kind != OP_WRITE && op.kind != OP_ERROR) return op;
+  if (maint_state == MAINT_L1 && next_random() % 5u < 2u) op.flush_done = next_random() & ALL_CU & ~l1_done;
+  if (maint_state == MAINT_BANKS && next_random() % 5u < 2u)
+    op.bank_done = next_random() & ALL_BANKS & ~banks_done;
+  for (int e = 0; e < NUM_EVENTS; e++) {
+    if (next_random() % 10u < 3u) op.events[e] = next_random() & ALL_BANKS;
+  }
+  return op;
+}
+
 /* Next operation for the testbench. Returns 0 when the list is done. */
-int rz_ctrl_next(int *kind, int *addr, int *data, int *strb, int *prot, int *sources) {
+int rz_ctrl_next(int *kind, int *addr, int *data, int *strb, int *prot, int *sources,
+                 int *flush_done, int *bank_done, int *promotions, int *drains, int *evictions) {
   if (step < NUM_DIRECTED) {
     pending = directed[step];
   } else if (random_left > 0) {
-    pending = random_op();
+    pending = add_random_pulses(random_op());
     random_left--;
   } else {
     return 0;
@@ -282,6 +457,11 @@ int rz_ctrl_next(int *kind, int *addr, int *data, int *strb, int *prot, int *sou
   *strb = (int)pending.strb;
   *prot = (int)pending.prot;
   *sources = (int)pending.sources;
+  *flush_done = (int)pending.flush_done;
+  *bank_done = (int)pending.bank_done;
+  *promotions = (int)pending.events[EVT_PROMOTION];
+  *drains = (int)pending.events[EVT_DRAIN];
+  *evictions = (int)pending.events[EVT_EVICT];
   return 1;
 }
 
@@ -298,16 +478,25 @@ static void check(const char *what, uint32_t got, uint32_t expected) {
 
 /* Result of the pending operation, sampled in its access phase (rdata,
  * slverr, waits) and after its last edge (irq and configuration outputs). */
-void rz_ctrl_result(int rdata, int slverr, int waits, int irq, int high_water, int age_limit) {
+void rz_ctrl_result(int rdata, int slverr, int waits, int irq, int high_water, int age_limit,
+                    int flush_reqs, int bank_reqs, int bank_invalidate, int inval_reqs) {
   int is_access = pending.kind == OP_READ || pending.kind == OP_WRITE;
-  if (pending.kind == OP_RESET) model_reset();
+  if (pending.kind == OP_RESET || pending.kind == OP_RESET_MID) model_reset();
   if (is_access) {
     int refused = !mapped(pending.addr) || (pending.kind == OP_WRITE && !(pending.prot & 1u));
     check("pslverr", (uint32_t)slverr, (uint32_t)refused);
     check("wait states", (uint32_t)waits, 0);
     if (pending.kind == OP_READ && !refused) check("prdata", (uint32_t)rdata, model_read(pending.addr));
   }
-  model_apply(&pending);
+  if (pending.kind == OP_RESET || pending.kind == OP_RESET_MID) {
+    expect_flush_reqs = expect_bank_reqs = expect_bank_invalidate = expect_inval_reqs = 0;
+  } else {
+    model_apply(&pending);
+  }
+  check("L1 flush requests", (uint32_t)flush_reqs, (uint32_t)expect_flush_reqs);
+  check("bank maintenance requests", (uint32_t)bank_reqs, (uint32_t)expect_bank_reqs);
+  if (expect_bank_reqs) check("bank invalidate", (uint32_t)bank_invalidate, (uint32_t)expect_bank_invalidate);
+  check("L1 invalidate requests", (uint32_t)inval_reqs, (uint32_t)expect_inval_reqs);
   {
     uint32_t high_water_reg = wcb_ctrl & RZ_SCC_WCB_CTRL_HIGH_WATER_MASK;
     uint32_t active = high_water_reg > RZ_SCC_WCB_CTRL_HIGH_WATER_MAX ? RZ_SCC_WCB_CTRL_HIGH_WATER_MAX

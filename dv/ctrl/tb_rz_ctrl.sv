@@ -4,6 +4,7 @@ module tb_rz_ctrl;
   import rz_pkg::*;
 
   localparam rz_cfg_t Cfg = RzDefaultCfg;
+  localparam int unsigned NumCu = Cfg.num_cu;
   localparam int unsigned NumBanks = Cfg.num_banks;
   localparam int unsigned NumPorts = rz_num_ports(Cfg);
   localparam int unsigned NumSources = 2 * NumPorts + NumBanks;
@@ -12,6 +13,7 @@ module tb_rz_ctrl;
   localparam int OpWrite = 1;
   localparam int OpError = 2;
   localparam int OpReset = 3;
+  localparam int OpResetMid = 5;
 
   import "DPI-C" function void rz_ctrl_start();
   import "DPI-C" function int rz_ctrl_next(
@@ -20,7 +22,12 @@ module tb_rz_ctrl;
     output int data,
     output int strb,
     output int prot,
-    output int sources
+    output int sources,
+    output int flush_done,
+    output int bank_done,
+    output int promotions,
+    output int drains,
+    output int evictions
   );
   import "DPI-C" function void rz_ctrl_result(
     input int rdata,
@@ -28,7 +35,11 @@ module tb_rz_ctrl;
     input int waits,
     input int irq,
     input int high_water,
-    input int age_limit
+    input int age_limit,
+    input int flush_reqs,
+    input int bank_reqs,
+    input int bank_invalidate,
+    input int inval_reqs
   );
   import "DPI-C" function longint rz_ctrl_source_addr(input int source);
   import "DPI-C" function int rz_ctrl_source_cu(input int source);
@@ -52,6 +63,15 @@ module tb_rz_ctrl;
   logic        [NumBanks-1:0] bank_err_valid;
   logic        [   AddrW-1:0] bank_err_addr     [NumBanks];
   logic        [   CuIdW-1:0] bank_err_cu       [NumBanks];
+  logic                       l1_flush_req;
+  logic        [   NumCu-1:0] l1_flush_done;
+  logic                       l1_inval_req;
+  logic                       bank_maint_req;
+  logic                       bank_maint_invalidate;
+  logic        [NumBanks-1:0] bank_maint_done;
+  logic        [NumBanks-1:0] event_promotion;
+  logic        [NumBanks-1:0] event_drain_cmd;
+  logic        [NumBanks-1:0] event_evict_pending;
 
   rz_ctrl #(
       .Cfg(Cfg)
@@ -69,12 +89,46 @@ module tb_rz_ctrl;
       .port_wr_err_addr_i  (port_wr_err_addr),
       .bank_err_valid_i    (bank_err_valid),
       .bank_err_addr_i     (bank_err_addr),
-      .bank_err_cu_i       (bank_err_cu)
+      .bank_err_cu_i          (bank_err_cu),
+      .l1_flush_req_o         (l1_flush_req),
+      .l1_flush_done_i        (l1_flush_done),
+      .l1_inval_req_o         (l1_inval_req),
+      .bank_maint_req_o       (bank_maint_req),
+      .bank_maint_invalidate_o(bank_maint_invalidate),
+      .bank_maint_done_i      (bank_maint_done),
+      .event_promotion_i      (event_promotion),
+      .event_drain_cmd_i      (event_drain_cmd),
+      .event_evict_pending_i  (event_evict_pending)
   );
 
   int unsigned operations = 0;
   int unsigned resets = 0;
   int unsigned quiet_failures = 0;
+
+  // Maintenance pulses seen since the last result
+  int flush_reqs = 0;
+  int bank_reqs = 0;
+  int bank_invalidate = 0;
+  int inval_reqs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && l1_flush_req) flush_reqs++;
+    if (rst_n && bank_maint_req) begin
+      bank_reqs++;
+      bank_invalidate = int'(bank_maint_invalidate);
+    end
+    if (rst_n && l1_inval_req) inval_reqs++;
+  end
+
+  // Done and event inputs for one cycle
+  task automatic set_pulses(int flush_done, int bank_done, int promotions, int drains,
+                            int evictions);
+    l1_flush_done = NumCu'(flush_done);
+    bank_maint_done = NumBanks'(bank_done);
+    event_promotion = NumBanks'(promotions);
+    event_drain_cmd = NumBanks'(drains);
+    event_evict_pending = NumBanks'(evictions);
+  endtask
 
   // Error inputs for one cycle
   task automatic set_errors(int sources);
@@ -99,7 +153,8 @@ module tb_rz_ctrl;
   endtask
 
   task automatic apb_access(int kind, int addr, int data, int strb, int prot, int sources,
-                            output int rdata, output int slverr, output int waits);
+                            int pulses[5], output int rdata, output int slverr,
+                            output int waits);
     // Setup phase
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b0;
@@ -113,6 +168,7 @@ module tb_rz_ctrl;
     // Access phase, with the errors of this operation
     apb_req.penable = 1'b1;
     set_errors(sources);
+    set_pulses(pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]);
     waits = 0;
     #3;
     while (!apb_rsp.pready && waits < 8) begin
@@ -126,6 +182,28 @@ module tb_rz_ctrl;
     #1;
     apb_req = '0;
     set_errors(0);
+    set_pulses(0, 0, 0, 0, 0);
+    // One idle cycle, so the pulses this access caused are counted
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Reset asserted in the access phase of a write, held two cycles
+  task automatic reset_in_access(int addr, int data);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr = ApbAddrW'(addr);
+    apb_req.pwdata = data;
+    apb_req.pstrb = 4'hF;
+    apb_req.pprot = 3'b001;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    #2 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1 apb_req = '0;
+    rst_n = 1'b1;
   endtask
 
   // Nothing is accepted or reported in reset
@@ -143,27 +221,38 @@ module tb_rz_ctrl;
     int rdata;
     int slverr;
     int waits;
+    int pulses[5];
 
     apb_req = '0;
     set_errors(0);
+    set_pulses(0, 0, 0, 0, 0);
     rz_ctrl_start();
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
     while (rz_ctrl_next(
-        kind, addr, data, strb, prot, sources
+        kind, addr, data, strb, prot, sources, pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]
     ) != 0) begin
       rdata  = 0;
       slverr = 0;
       waits  = 0;
       case (kind)
-        OpRead, OpWrite: apb_access(kind, addr, data, strb, prot, sources, rdata, slverr, waits);
+        OpRead, OpWrite:
+        apb_access(kind, addr, data, strb, prot, sources, pulses, rdata, slverr, waits);
         OpError: begin
           set_errors(sources);
+          set_pulses(pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]);
           @(posedge clk);
           #1;
           set_errors(0);
+          set_pulses(0, 0, 0, 0, 0);
+          @(posedge clk);
+          #1;
+        end
+        OpResetMid: begin
+          reset_in_access(addr, data);
+          resets++;
         end
         default: begin
           // The next access starts in the first cycle after release
@@ -173,7 +262,11 @@ module tb_rz_ctrl;
           resets++;
         end
       endcase
-      rz_ctrl_result(rdata, slverr, waits, int'(irq), int'(high_water), int'(age_limit));
+      rz_ctrl_result(rdata, slverr, waits, int'(irq), int'(high_water), int'(age_limit),
+                     flush_reqs, bank_reqs, bank_invalidate, inval_reqs);
+      flush_reqs = 0;
+      bank_reqs  = 0;
+      inval_reqs = 0;
       operations++;
     end
 

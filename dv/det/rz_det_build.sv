@@ -44,7 +44,8 @@ module rz_det_build
     input  logic          [ NumCu-1:0] cmd_ready_i,
     output logic                       event_promotion_o,
     output logic                       event_drain_cmd_o,
-    output logic                       event_evict_o
+    output logic                       event_evict_o,
+    output logic                       event_evict_pending_o
 );
 
   rz_scope_detector #(
@@ -77,7 +78,8 @@ module rz_det_build
       .cmd_ready_i      (cmd_ready_i),
       .event_promotion_o(event_promotion_o),
       .event_drain_cmd_o(event_drain_cmd_o),
-      .event_evict_o    (event_evict_o)
+      .event_evict_o    (event_evict_o),
+      .event_evict_pending_o(event_evict_pending_o)
   );
 
 endmodule

@@ -65,6 +65,7 @@ module tb_rz_scope_detector;
   logic                       event_promotion;
   logic                       event_drain_cmd;
   logic                       event_evict;
+  logic                       event_evict_pending;
 
   rz_scope_detector #(
       .Cfg      (Cfg),
@@ -96,7 +97,8 @@ module tb_rz_scope_detector;
       .cmd_ready_i      (cmd_ready),
       .event_promotion_o(event_promotion),
       .event_drain_cmd_o(event_drain_cmd),
-      .event_evict_o    (event_evict)
+      .event_evict_o    (event_evict),
+      .event_evict_pending_o(event_evict_pending)
   );
 
   // Checks
@@ -237,6 +239,7 @@ module tb_rz_scope_detector;
     bit park;
     bit inval;
     bit evicted;
+    bit evicted_pending;
     int slot;
 
     function new();
@@ -375,6 +378,7 @@ module tb_rz_scope_detector;
       park = 0;
       inval = 0;
       evicted = 0;
+      evicted_pending = 0;
       slot = -1;
       foreach (waits[y]) waits[y] = WaitNone;
 
@@ -401,6 +405,7 @@ module tb_rz_scope_detector;
           evicted = 1;
           cancel_seen(entry[set][way].key, 2'b11, x, 1);
           victims = entry[set][way].pending[0] | entry[set][way].pending[1];
+          evicted_pending = (victims != '0);
           for (int y = 0; y < NumCu; y++) begin
             if (victims[y]) evict_wait[y] = max_wait(evict_wait[y], order_drain(y));
           end
@@ -453,6 +458,7 @@ module tb_rz_scope_detector;
       park = 0;
       inval = 1;
       evicted = 0;
+      evicted_pending = 0;
       slot = -1;
       slice_pending = '0;
       for (int s = 0; s < Sets; s++) begin
@@ -475,6 +481,7 @@ module tb_rz_scope_detector;
       park = 0;
       inval = 0;
       evicted = 0;
+      evicted_pending = 0;
       check_model(cmd_out[y] && !unsent[y], $sformatf(
                   "model: drain-done from CU %0d without a sent command", y));
       cmd_out[y] = 0;
@@ -940,11 +947,13 @@ module tb_rz_scope_detector;
   function automatic void cycle_after();
     bit expected_park;
     bit expected_evict;
+    bit expected_evict_pending;
     bit took;
 
     // D stage
     expected_park  = 0;
     expected_evict = 0;
+    expected_evict_pending = 0;
     if (d_req != null) begin
       if (!d_req.detector_op()) begin
         d_req.performed = 1;
@@ -972,6 +981,7 @@ module tb_rz_scope_detector;
         end
         expected_park  = model.park;
         expected_evict = model.evicted;
+        expected_evict_pending = model.evicted_pending;
         if (d_req.kind != RZ_XREQ_DRAIN_DONE) begin
           check_model(d_park == model.park, $sformatf(
                       "%s: park %0b, model %0b", d_req.describe(), d_park, model.park));
@@ -1002,6 +1012,7 @@ module tb_rz_scope_detector;
     if (expected_evict) evictions++;
     check_model(event_promotion == expected_park, "promotion event");
     check_model(event_evict == expected_evict, "eviction event");
+    check_model(event_evict_pending == expected_evict_pending, "pending eviction event");
 
     // Parked response leaves
     took = rsp_valid && rsp_ready;

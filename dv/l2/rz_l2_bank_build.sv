@@ -46,7 +46,13 @@ module rz_l2_bank_build
     input  logic                     mem_drain_done_i,
     output logic                     err_valid_o,
     output logic         [AddrW-1:0] err_addr_o,
-    output logic         [CuIdW-1:0] err_cu_o
+    output logic         [CuIdW-1:0] err_cu_o,
+    input  logic                     maint_req_i,
+    input  logic                     maint_invalidate_i,
+    output logic                     maint_done_o,
+    output logic                     event_promotion_o,
+    output logic                     event_drain_cmd_o,
+    output logic                     event_evict_pending_o
 );
 
   rz_l2_bank #(
@@ -81,7 +87,13 @@ module rz_l2_bank_build
       .mem_drain_done_i      (mem_drain_done_i),
       .err_valid_o           (err_valid_o),
       .err_addr_o            (err_addr_o),
-      .err_cu_o              (err_cu_o)
+      .err_cu_o              (err_cu_o),
+      .maint_req_i           (maint_req_i),
+      .maint_invalidate_i    (maint_invalidate_i),
+      .maint_done_o          (maint_done_o),
+      .event_promotion_o     (event_promotion_o),
+      .event_drain_cmd_o     (event_drain_cmd_o),
+      .event_evict_pending_o (event_evict_pending_o)
   );
 
 endmodule

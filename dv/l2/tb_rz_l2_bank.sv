@@ -56,6 +56,12 @@ module tb_rz_l2_bank;
   logic                     err_valid;
   logic         [AddrW-1:0] err_addr;
   logic         [CuIdW-1:0] err_cu;
+  logic                     maint_req = 1'b0;
+  logic                     maint_invalidate = 1'b0;
+  logic                     maint_done;
+  logic                     event_promotion;
+  logic                     event_drain_cmd;
+  logic                     event_evict_pending;
 
   rz_l2_bank #(
       .Cfg      (Cfg),
@@ -89,7 +95,13 @@ module tb_rz_l2_bank;
       .mem_drain_done_i      (mem_drain_done),
       .err_valid_o           (err_valid),
       .err_addr_o            (err_addr),
-      .err_cu_o              (err_cu)
+      .err_cu_o              (err_cu),
+      .maint_req_i           (maint_req),
+      .maint_invalidate_i    (maint_invalidate),
+      .maint_done_o          (maint_done),
+      .event_promotion_o     (event_promotion),
+      .event_drain_cmd_o     (event_drain_cmd),
+      .event_evict_pending_o (event_evict_pending)
   );
 
   // Knobs, set per test

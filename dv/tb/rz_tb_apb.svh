@@ -77,3 +77,9 @@ function automatic int unsigned reg_offset(string name);
   end
   return offset;
 endfunction
+
+function automatic bit [31:0] reg_field(string name);
+  bit [31:0] mask = rz_tb_reg_field(name);
+  if (mask == 0) tb_error($sformatf("field %s is not in the register header", name));
+  return mask;
+endfunction

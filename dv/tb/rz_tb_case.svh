@@ -193,7 +193,7 @@ class rz_tb_case;
             op.strb = 4'(hex);
           end
         end
-        "check": begin
+        "check", "poll": begin
           op.reg_name = (args.size() > 0) ? args[0] : "";
           ok = hex_at(args, 1, op.value);
           op.mask = 64'hFFFF_FFFF;
@@ -341,6 +341,19 @@ class rz_tb_case;
         if (slverr || ((data ^ 32'(op.value)) & 32'(op.mask)) != 0)
           tb_error($sformatf("%s:%0d: %s reads %08h (PSLVERR %0d), expected %08h under mask %08h",
                              path, op.line_no, op.reg_name, data, slverr, op.value, op.mask));
+      end
+      // Reads until the register matches, bounded by the watchdog
+      "poll": begin
+        longint start = env.cycle;
+        forever begin
+          env.apb.read(reg_offset(op.reg_name), data, slverr);
+          if (!slverr && ((data ^ 32'(op.value)) & 32'(op.mask)) == 0) break;
+          if (env.cycle - start > env.watchdog_cycles) begin
+            env.fail_now($sformatf("%s:%0d: watchdog: %s reads %08h (PSLVERR %0d), waiting for %08h under mask %08h",
+                                   path, op.line_no, op.reg_name, data, slverr, op.value, op.mask));
+          end
+          env.wait_cycles(4);
+        end
       end
       default: ;
     endcase

@@ -26,6 +26,9 @@ package rz_tb_pkg;
   import "DPI-C" function int rz_tb_reg_offset(input string name);
   import "DPI-C" function int rz_tb_reg_has_reset(input string name);
   import "DPI-C" function int unsigned rz_tb_reg_reset(input string name);
+  import "DPI-C" function int rz_tb_reg_count();
+  import "DPI-C" function string rz_tb_reg_name(input int index);
+  import "DPI-C" function int unsigned rz_tb_reg_field(input string name);
 
   typedef class rz_tb_env;
 

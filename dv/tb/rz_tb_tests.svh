@@ -10,6 +10,7 @@ class rz_tb_tests;
   localparam bit [31:0] IrqEnableMask = 32'h0000_0007;
   localparam bit [31:0] ErrStatusMask = 32'h0F07_070F;
   localparam bit [31:0] ErrAddrHiMask = 32'h0000_00FF;
+  localparam bit [31:0] MaintCmdMask = 32'h0000_0100;
 
   function new(virtual rz_tb_if vif);
     this.vif = vif;
@@ -37,6 +38,9 @@ class rz_tb_tests;
                         8'(TbCfg.num_cu)};
       "BUILD1": return {8'(TbCfg.addr_w), 8'(TbCfg.wbq_depth), 16'(TbCfg.det_entries)};
       "WCB_CTRL": return 32'h0400_000C;
+      "MAINT_CMD", "ERR_PORT", "ERR_CU", "EVT_PROMOTIONS", "EVT_DRAIN_CMDS", "EVT_DET_EVICTIONS",
+      "EVT_CLEAR":
+      return 32'h0;
       default: return 32'h0;
     endcase
   endfunction
@@ -47,6 +51,7 @@ class rz_tb_tests;
       "ERR_STATUS": return ErrStatusMask;
       "ERR_ADDR_HI": return ErrAddrHiMask;
       "IRQ_ENABLE": return IrqEnableMask;
+      "MAINT_CMD": return MaintCmdMask;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -145,6 +150,7 @@ class rz_tb_tests;
       "reset_mid": test_reset_mid();
       "dr11_throughput": test_dr11();
       "dr13_readthrough": test_dr13();
+      "maint_traffic": test_maint_traffic();
       default: env.fail_now($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -199,8 +205,10 @@ class rz_tb_tests;
 
   // Register map
   task test_apb_regs();
-    string names[$] = '{"ID", "VERSION", "BUILD0", "BUILD1", "WCB_CTRL", "ERR_STATUS",
-                        "ERR_ADDR_LO", "ERR_ADDR_HI", "IRQ_ENABLE"};
+    string names[$] = '{"ID", "VERSION", "BUILD0", "BUILD1", "WCB_CTRL", "MAINT_CMD", "ERR_PORT",
+                        "ERR_CU", "ERR_STATUS", "ERR_ADDR_LO", "ERR_ADDR_HI", "IRQ_ENABLE",
+                        "EVT_PROMOTIONS", "EVT_DRAIN_CMDS", "EVT_DET_EVICTIONS", "EVT_CLEAR"};
+    string header_names[$];
     bit mapped[int];
     bit [31:0] data;
     bit [31:0] expect_value;
@@ -219,6 +227,19 @@ class rz_tb_tests;
     if (rz_tb_reg_offset("ID") != 12'h000 || rz_tb_reg_offset("WCB_CTRL") != 12'h010 ||
         rz_tb_reg_offset("ERR_STATUS") != 12'h020 || rz_tb_reg_offset("IRQ_ENABLE") != 12'h02C)
       tb_error("register header offsets differ from the register table");
+
+    // Every register of the header, at its header reset value
+    for (int i = 0; i < rz_tb_reg_count(); i++) header_names.push_back(rz_tb_reg_name(i));
+    if (header_names.size() != names.size())
+      tb_error($sformatf("register header has %0d registers, the register table %0d",
+                         header_names.size(), names.size()));
+    foreach (header_names[i]) begin
+      if (!(header_names[i] inside {names}))
+        tb_error($sformatf("register header has %s, which the register table lacks",
+                           header_names[i]));
+      if (rz_tb_reg_has_reset(header_names[i]))
+        reg_expect(header_names[i], rz_tb_reg_reset(header_names[i]), "header reset value");
+    end
 
     // Reset values, at any PPROT for reads
     foreach (names[i]) reg_expect(names[i], spec_reset(names[i]), "reset value");
@@ -259,7 +280,9 @@ class rz_tb_tests;
 
     // Writes to read-only registers are ignored without an error
     foreach (names[i]) begin
-      if (names[i] inside {"WCB_CTRL", "IRQ_ENABLE", "ERR_STATUS"}) continue;
+      if (names[i] inside {"WCB_CTRL", "IRQ_ENABLE", "ERR_STATUS", "MAINT_CMD", "ERR_PORT",
+                           "ERR_CU", "EVT_CLEAR"})
+        continue;
       env.apb.write(reg_offset(names[i]), 32'hFFFF_FFFF, slverr);
       if (slverr) tb_error($sformatf("write to read-only %s answered PSLVERR", names[i]));
       reg_expect(names[i], spec_reset(names[i]), "after a write to a read-only register");
@@ -267,6 +290,12 @@ class rz_tb_tests;
     env.apb.write(reg_offset("ERR_STATUS"), 32'hFFFF_FFFF, slverr);
     if (slverr) tb_error("write of ones to ERR_STATUS answered PSLVERR");
     reg_expect("ERR_STATUS", 32'h0, "write of ones with no error pending");
+    foreach (names[i]) begin
+      if (!(names[i] inside {"ERR_PORT", "ERR_CU", "EVT_CLEAR"})) continue;
+      env.apb.write(reg_offset(names[i]), 32'hFFFF_FFFF, slverr);
+      if (slverr) tb_error($sformatf("write of ones to %s answered PSLVERR", names[i]));
+      reg_expect(names[i], 32'h0, "write of ones with nothing to clear");
+    end
 
     // Unmapped and misaligned offsets
     for (int offset = 0; offset < 4096; offset++) begin
@@ -299,6 +328,11 @@ class rz_tb_tests;
     reg_expect("ERR_STATUS", 32'h4, "clear of other bits", 32'h0000_000F);
     reg_write("ERR_STATUS", 32'h0000_0004, 4'h1);
     reg_expect("ERR_STATUS", 32'h0, "clear");
+    reg_expect("ERR_CU", 32'h1, "atomic error of CU 0");
+    reg_write("ERR_CU", 32'h1, 4'h2);
+    reg_expect("ERR_CU", 32'h1, "clear on byte 1 only");
+    reg_write("ERR_CU", 32'h1);
+    reg_expect("ERR_CU", 32'h0, "clear of CU 0");
     reg_expect("ERR_ADDR_LO", 32'h0, "capture reads zero after clear");
     reg_expect("ERR_ADDR_HI", 32'h0, "capture reads zero after clear");
     irq_expect(1'b0, "after clear");
@@ -400,7 +434,18 @@ class rz_tb_tests;
       tb_error($sformatf("%s: ERR_STATUS port %0d, expected %0d", what, status[10:8], port_of(addr)));
     if ({high[7:0], low} != 40'(addr))
       tb_error($sformatf("%s: ERR_ADDR %02h%08h, expected %010h", what, high[7:0], low, addr));
+    reg_expect("ERR_PORT", 32'(1) << (port_of(addr) + (is_write ? 8 : 0)), what,
+               is_write ? reg_field_mask_wr() : reg_field_mask_rd());
+    reg_write("ERR_PORT", 32'hFFFF);
   endtask
+
+  function bit [31:0] reg_field_mask_rd();
+    return (32'(1) << NumPorts) - 1;
+  endfunction
+
+  function bit [31:0] reg_field_mask_wr();
+    return ((32'(1) << NumPorts) - 1) << 8;
+  endfunction
 
   // Capture from traffic: the first error the memory sent, unless another
   // came close behind it on another port
@@ -709,5 +754,77 @@ class rz_tb_tests;
              env.mem.writes_accepted - writes_before, cycles,
              real'(env.mem.writes_accepted - writes_before) / real'(cycles));
     foreach (env.cus[c]) env.cus[c].idle_pct = arg_int("idle_pct", 15);
+  endtask
+
+  // Maintenance command: start it, check that it is busy, and wait for the
+  // busy bit to clear under the watchdog
+  task automatic maint_command(bit invalidate, output longint cycles);
+    bit [31:0] data;
+    longint start = env.cycle;
+    string kind = invalidate ? "invalidate-all" : "flush";
+    reg_write("MAINT_CMD", reg_field(invalidate ? "MAINT_CMD.INVALIDATE" : "MAINT_CMD.FLUSH"));
+    reg_read("MAINT_CMD", data);
+    if ((data & reg_field("MAINT_CMD.BUSY")) == 0)
+      tb_error($sformatf("%s: MAINT_CMD not busy right after the command", kind));
+    while ((data & reg_field("MAINT_CMD.BUSY")) != 0) begin
+      if (env.cycle - start > env.watchdog_cycles)
+        env.fail_now($sformatf("watchdog: %s still busy after %0d cycles", kind, env.watchdog_cycles));
+      env.wait_cycles(rng_range(1, 20));
+      reg_read("MAINT_CMD", data);
+    end
+    cycles = env.cycle - start;
+  endtask
+
+  // Flush and invalidate-all under random traffic. Witness lines written and
+  // answered before each command must be in memory once it is done.
+  task test_maint_traffic();
+    rz_tb_traffic traffic = make_traffic("small");
+    int rounds = arg_int("maint_rounds", 4);
+    int witnesses = arg_int("maint_lines", 6);
+    bit traffic_done = 0;
+    longint worst[2] = '{0, 0};
+
+    fork
+      begin
+        traffic.run();
+        traffic_done = 1;
+      end
+    join_none
+
+    for (int round = 0; round < rounds; round++) begin
+      bit invalidate = (round % 2) == 1;
+      longint unsigned lines[$];
+      bit [511:0] values[$];
+      longint cycles;
+      string kind;
+      string note;
+
+      env.wait_cycles(rng_range(20, 600));
+      for (int i = 0; i < witnesses; i++) begin
+        longint unsigned addr = fresh_line(200 + round * 64 + i) & ~64'h3F;
+        bit [511:0] data = rng_line();
+        access(i % NumCu, MaxWaves - 2, make_store(addr, '1, data));
+        lines.push_back(addr);
+        values.push_back(data);
+      end
+
+      maint_command(invalidate, cycles);
+      kind = invalidate ? "invalidate-all" : "flush";
+      note = traffic_done ? ", traffic finished" : "";
+      $display("maint round %0d: %s took %0d cycles%s", round, kind, cycles, note);
+      if (cycles > worst[invalidate]) worst[invalidate] = cycles;
+
+      foreach (lines[i]) begin
+        longint unsigned line = lines[i] >> 6;
+        if (!env.mem.lines.exists(line))
+          tb_error($sformatf("round %0d: witness line 0x%010h never reached memory", round, lines[i]));
+        else if (env.mem.lines[line] != values[i])
+          tb_error($sformatf("round %0d: witness line 0x%010h differs in memory after the command",
+                             round, lines[i]));
+      end
+    end
+
+    wait (traffic_done);
+    $display("maint flush_cycles %0d invalidate_cycles %0d", worst[0], worst[1]);
   endtask
 endclass

@@ -2,12 +2,16 @@
 // phase. It holds the build identification, the WCB configuration that goes
 // to every L1, and a sticky error status that captures the first AXI or
 // atomic error with its address and source and raises irq_o when enabled.
+// It also sequences the maintenance command (every L1 drains its WCB, then
+// every bank runs a full walk that ends on its memory-port drain) and sums
+// the detector events of all banks into three wrapping counters.
 module rz_ctrl
   import rz_pkg::*;
 #(
     parameter rz_cfg_t Cfg = RzDefaultCfg,
     parameter type apb_req_t = rz_apb_req_t,
     parameter type apb_rsp_t = rz_apb_rsp_t,
+    localparam int unsigned NumCu = Cfg.num_cu,
     localparam int unsigned NumBanks = Cfg.num_banks,
     localparam int unsigned NumPorts = rz_num_ports(Cfg)
 ) (
@@ -33,7 +37,20 @@ module rz_ctrl
     input  logic [AddrW-1:0]    port_wr_err_addr_i [NumPorts],
     input  logic [NumBanks-1:0] bank_err_valid_i,
     input  logic [AddrW-1:0]    bank_err_addr_i [NumBanks],
-    input  logic [CuIdW-1:0]    bank_err_cu_i   [NumBanks]
+    input  logic [CuIdW-1:0]    bank_err_cu_i   [NumBanks],
+
+    // Maintenance
+    output logic                l1_flush_req_o,
+    input  logic [   NumCu-1:0] l1_flush_done_i,
+    output logic                l1_inval_req_o,
+    output logic                bank_maint_req_o,
+    output logic                bank_maint_invalidate_o,
+    input  logic [NumBanks-1:0] bank_maint_done_i,
+
+    // Detector events
+    input logic [NumBanks-1:0] event_promotion_i,
+    input logic [NumBanks-1:0] event_drain_cmd_i,
+    input logic [NumBanks-1:0] event_evict_pending_i
 );
 
   // Register offsets
@@ -42,10 +59,17 @@ module rz_ctrl
   localparam logic [ApbAddrW-1:0] Build0Offset = 12'h008;
   localparam logic [ApbAddrW-1:0] Build1Offset = 12'h00C;
   localparam logic [ApbAddrW-1:0] WcbCtrlOffset = 12'h010;
+  localparam logic [ApbAddrW-1:0] MaintCmdOffset = 12'h014;
+  localparam logic [ApbAddrW-1:0] ErrPortOffset = 12'h018;
+  localparam logic [ApbAddrW-1:0] ErrCuOffset = 12'h01C;
   localparam logic [ApbAddrW-1:0] ErrStatusOffset = 12'h020;
   localparam logic [ApbAddrW-1:0] ErrAddrLoOffset = 12'h024;
   localparam logic [ApbAddrW-1:0] ErrAddrHiOffset = 12'h028;
   localparam logic [ApbAddrW-1:0] IrqEnableOffset = 12'h02C;
+  localparam logic [ApbAddrW-1:0] EventPromotionOffset = 12'h030;
+  localparam logic [ApbAddrW-1:0] EventDrainOffset = 12'h034;
+  localparam logic [ApbAddrW-1:0] EventEvictOffset = 12'h038;
+  localparam logic [ApbAddrW-1:0] EventClearOffset = 12'h03C;
 
   // Constant registers
   localparam logic [31:0] IdValue = 32'h525A_5343;
@@ -68,31 +92,77 @@ module rz_ctrl
   localparam int unsigned ErrAtomic = 2;
   localparam int unsigned ErrMulti = 3;
 
-  logic                  active_q;
-  logic                  access;
-  logic                  write_ok;
-  logic                  mapped;
-  logic [          31:0] read_data;
+  // MAINT_CMD bits
+  localparam int unsigned MaintFlushBit = 0;
+  localparam int unsigned MaintInvalidateBit = 1;
+  localparam int unsigned MaintBusyBit = 8;
 
-  logic [           4:0] high_water_q;
-  logic [          15:0] age_limit_q;
-  logic [           2:0] irq_enable_q;
+  // Event counters
+  localparam int unsigned NumEvents = 3;
+  localparam int unsigned EventCountW = $clog2(NumBanks + 1);
+  localparam int unsigned EventPromotion = 0;
+  localparam int unsigned EventDrain = 1;
+  localparam int unsigned EventEvict = 2;
 
-  logic [           3:0] status_q;
-  logic [           2:0] capture_port_q;
-  logic [           2:0] capture_bank_q;
-  logic [     CuIdW-1:0] capture_cu_q;
-  logic [     AddrW-1:0] capture_addr_q;
-  logic                  capture_valid;
+  typedef enum logic [1:0] {
+    MaintIdle,
+    MaintL1,
+    MaintBanks,
+    MaintFinish
+  } maint_state_e;
 
-  logic [NumSources-1:0] source_valid;
-  logic [     AddrW-1:0] source_addr    [NumSources];
-  logic [   SourceW-1:0] first_source;
-  logic                  any_error;
-  logic                  several_errors;
-  logic [           3:0] clear;
-  logic [           3:0] status_kept;
-  logic                  capture;
+  logic                          active_q;
+  logic                          access;
+  logic                          write_ok;
+  logic                          mapped;
+  logic         [          31:0] read_data;
+
+  logic         [           4:0] high_water_q;
+  logic         [          15:0] age_limit_q;
+  logic         [           2:0] irq_enable_q;
+
+  logic         [           3:0] status_q;
+  logic         [           2:0] capture_port_q;
+  logic         [           2:0] capture_bank_q;
+  logic         [     CuIdW-1:0] capture_cu_q;
+  logic         [     AddrW-1:0] capture_addr_q;
+  logic                          capture_valid;
+
+  logic         [NumSources-1:0] source_valid;
+  logic         [     AddrW-1:0] source_addr        [NumSources];
+  logic         [   SourceW-1:0] first_source;
+  logic                          any_error;
+  logic                          several_errors;
+  logic         [           3:0] clear;
+  logic         [           3:0] status_kept;
+  logic                          capture;
+
+  logic         [  NumPorts-1:0] port_rd_seen_q;
+  logic         [  NumPorts-1:0] port_wr_seen_q;
+  logic         [     NumCu-1:0] cu_atomic_seen_q;
+  logic         [     NumCu-1:0] cu_atomic_now;
+  logic         [  NumPorts-1:0] port_rd_clear;
+  logic         [  NumPorts-1:0] port_wr_clear;
+  logic         [     NumCu-1:0] cu_clear;
+
+  maint_state_e                  maint_state_q;
+  logic                          maint_invalidate_q;
+  logic                          maint_start;
+  logic         [     NumCu-1:0] l1_done_q;
+  logic         [  NumBanks-1:0] bank_done_q;
+  logic                          l1_all_done;
+  logic                          bank_all_done;
+
+  logic         [  NumBanks-1:0] event_q            [ NumEvents];
+  logic         [          31:0] event_count_q      [ NumEvents];
+  logic         [ NumEvents-1:0] event_clear;
+
+  function automatic logic [EventCountW-1:0] ones(logic [NumBanks-1:0] pulses);
+    logic [EventCountW-1:0] count;
+    count = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) count += EventCountW'(pulses[bank]);
+    return count;
+  endfunction
 
   // Ready once out of reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,6 +187,12 @@ module rz_ctrl
         read_data[4:0]   = high_water_q;
         read_data[31:16] = age_limit_q;
       end
+      MaintCmdOffset: read_data[MaintBusyBit] = (maint_state_q != MaintIdle);
+      ErrPortOffset: begin
+        read_data[NumPorts-1:0]   = port_rd_seen_q;
+        read_data[8+:NumPorts]    = port_wr_seen_q;
+      end
+      ErrCuOffset: read_data[NumCu-1:0] = cu_atomic_seen_q;
       ErrStatusOffset: begin
         read_data[3:0] = status_q;
         if (capture_valid) begin
@@ -128,6 +204,10 @@ module rz_ctrl
       ErrAddrLoOffset: if (capture_valid) read_data = capture_addr_q[31:0];
       ErrAddrHiOffset: if (capture_valid) read_data[7:0] = capture_addr_q[AddrW-1:32];
       IrqEnableOffset: read_data[2:0] = irq_enable_q;
+      EventPromotionOffset: read_data = event_count_q[EventPromotion];
+      EventDrainOffset: read_data = event_count_q[EventDrain];
+      EventEvictOffset: read_data = event_count_q[EventEvict];
+      EventClearOffset: read_data = '0;
       default: mapped = 1'b0;
     endcase
   end
@@ -230,6 +310,115 @@ module rz_ctrl
 
   assign irq_o = (status_q[ErrAtomic:ErrRead] & irq_enable_q) != '0;
 
+  // Per-port and per-CU error bits, W1C with new errors winning
+  always_comb begin
+    cu_atomic_now = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        if (bank_err_valid_i[bank] && (32'(bank_err_cu_i[bank]) == cu)) cu_atomic_now[cu] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    port_rd_clear = '0;
+    port_wr_clear = '0;
+    cu_clear = '0;
+    if (write_ok && (apb_req_i.paddr == ErrPortOffset)) begin
+      if (apb_req_i.pstrb[0]) port_rd_clear = apb_req_i.pwdata[NumPorts-1:0];
+      if (apb_req_i.pstrb[1]) port_wr_clear = apb_req_i.pwdata[8+:NumPorts];
+    end
+    if (write_ok && (apb_req_i.paddr == ErrCuOffset)) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        if (apb_req_i.pstrb[cu/8]) cu_clear[cu] = apb_req_i.pwdata[cu];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_rd_seen_q   <= '0;
+      port_wr_seen_q   <= '0;
+      cu_atomic_seen_q <= '0;
+    end else begin
+      port_rd_seen_q   <= (port_rd_seen_q & ~port_rd_clear) | port_rd_err_valid_i;
+      port_wr_seen_q   <= (port_wr_seen_q & ~port_wr_clear) | port_wr_err_valid_i;
+      cu_atomic_seen_q <= (cu_atomic_seen_q & ~cu_clear) | cu_atomic_now;
+    end
+  end
+
+  // Maintenance command
+  assign maint_start = write_ok && (apb_req_i.paddr == MaintCmdOffset) && apb_req_i.pstrb[0] &&
+      (apb_req_i.pwdata[MaintInvalidateBit:MaintFlushBit] != '0) && (maint_state_q == MaintIdle);
+  assign l1_all_done = (l1_done_q | l1_flush_done_i) == '1;
+  assign bank_all_done = (bank_done_q | bank_maint_done_i) == '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_state_q      <= MaintIdle;
+      maint_invalidate_q <= 1'b0;
+      l1_done_q          <= '0;
+      bank_done_q        <= '0;
+      l1_flush_req_o     <= 1'b0;
+      bank_maint_req_o   <= 1'b0;
+    end else begin
+      l1_flush_req_o   <= 1'b0;
+      bank_maint_req_o <= 1'b0;
+      unique case (maint_state_q)
+        MaintIdle: begin
+          if (maint_start) begin
+            maint_state_q      <= MaintL1;
+            maint_invalidate_q <= apb_req_i.pwdata[MaintInvalidateBit];
+            l1_done_q          <= '0;
+            l1_flush_req_o     <= 1'b1;
+          end
+        end
+        MaintL1: begin
+          l1_done_q <= l1_done_q | l1_flush_done_i;
+          if (l1_all_done) begin
+            maint_state_q    <= MaintBanks;
+            bank_done_q      <= '0;
+            bank_maint_req_o <= 1'b1;
+          end
+        end
+        MaintBanks: begin
+          bank_done_q <= bank_done_q | bank_maint_done_i;
+          if (bank_all_done) maint_state_q <= MaintFinish;
+        end
+        MaintFinish: maint_state_q <= MaintIdle;
+        default: maint_state_q <= MaintIdle;
+      endcase
+    end
+  end
+
+  assign bank_maint_invalidate_o = maint_invalidate_q;
+  assign l1_inval_req_o = (maint_state_q == MaintFinish) && maint_invalidate_q;
+
+  // Event counters. The bank pulses are registered first, so an event
+  // reaches its counter two cycles after the pulse.
+  always_comb begin
+    event_clear = '0;
+    if (write_ok && (apb_req_i.paddr == EventClearOffset) && apb_req_i.pstrb[0]) begin
+      event_clear = apb_req_i.pwdata[NumEvents-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < NumEvents; e++) begin
+        event_q[e]       <= '0;
+        event_count_q[e] <= '0;
+      end
+    end else begin
+      event_q[EventPromotion] <= event_promotion_i;
+      event_q[EventDrain]     <= event_drain_cmd_i;
+      event_q[EventEvict]     <= event_evict_pending_i;
+      for (int unsigned e = 0; e < NumEvents; e++) begin
+        event_count_q[e] <= (event_clear[e] ? 32'd0 : event_count_q[e]) + 32'(ones(event_q[e]));
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   zero_wait_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -248,12 +437,23 @@ module rz_ctrl
   multi_needs_error_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       any_error |=> (status_q[ErrAtomic:ErrRead] != '0));
+  maint_start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l1_flush_req_o |-> (maint_state_q == MaintL1) && (l1_done_q == '0));
+  flush_done_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (l1_flush_done_i != '0) |-> (maint_state_q == MaintL1) && !l1_flush_req_o
+      && ((l1_flush_done_i & l1_done_q) == '0));
+  bank_done_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (bank_maint_done_i != '0) |-> (maint_state_q == MaintBanks) && !bank_maint_req_o
+      && ((bank_maint_done_i & bank_done_q) == '0));
   high_water_out_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wcb_high_water_o <= HighWaterMax);
 `endif
 
-  if (NumPorts > 8 || NumBanks > 8) begin : g_bad_build
-    $error("rz_ctrl reports at most eight ports and eight banks");
+  if (NumPorts > 8 || NumBanks > 8 || NumCu > 16) begin : g_bad_build
+    $error("rz_ctrl reports at most eight ports, eight banks and 16 CUs");
   end
 
 endmodule

@@ -56,7 +56,8 @@ module rz_scope_detector
     // Event pulses
     output logic event_promotion_o,
     output logic event_drain_cmd_o,
-    output logic event_evict_o
+    output logic event_evict_o,
+    output logic event_evict_pending_o
 );
 
   localparam int unsigned Entries = Cfg.det_entries / Cfg.num_banks;
@@ -506,6 +507,7 @@ module rz_scope_detector
   assign event_promotion_o = d_park_commit;
   assign event_drain_cmd_o = (cmd_sent != '0);
   assign event_evict_o = d_alloc_commit && old_entry.valid;
+  assign event_evict_pending_o = d_alloc_commit && (evict_pending != '0);
 
 `ifndef SYNTHESIS
   // Tags of the valid ways of the D-stage set are distinct
@@ -570,6 +572,8 @@ module rz_scope_detector
       ((promo_fresh_wait | evict_fresh_q) & ~fresh_q) == '0);
   evict_wait_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (evict_current_q & evict_fresh_q) == '0);
+  evict_pending_is_evict_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_evict_pending_o |-> event_evict_o);
   command_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_waiting_q & ~cmd_valid_o) == '0);
   one_command_sent_a :
@@ -578,7 +582,7 @@ module rz_scope_detector
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_all & cmd_out_q & ~done_mask) == '0);
   quiet_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !rsp_valid_o && (cmd_valid_o == '0) &&
-      !event_promotion_o && !event_drain_cmd_o && !event_evict_o);
+      !event_promotion_o && !event_drain_cmd_o && !event_evict_o && !event_evict_pending_o);
 `endif
 
 endmodule

@@ -59,7 +59,17 @@ module rz_l2_bank
     // Error report
     output logic             err_valid_o,
     output logic [AddrW-1:0] err_addr_o,
-    output logic [CuIdW-1:0] err_cu_o
+    output logic [CuIdW-1:0] err_cu_o,
+
+    // Maintenance walk
+    input  logic maint_req_i,
+    input  logic maint_invalidate_i,
+    output logic maint_done_o,
+
+    // Detector events
+    output logic event_promotion_o,
+    output logic event_drain_cmd_o,
+    output logic event_evict_pending_o
 );
 
   localparam int unsigned BankBits = (Cfg.num_banks > 1) ? $clog2(Cfg.num_banks) : 0;
@@ -483,12 +493,13 @@ module rz_l2_bank
       .rsp_o            (det_rsp),
       .cmd_valid_o      (cmd_valid),
       .cmd_ready_i      (cmd_grant),
-      // The event counters live in the control block and are not built yet
+      .event_promotion_o(event_promotion_o),
+      .event_drain_cmd_o(event_drain_cmd_o),
+      // Only evictions of entries with pending CUs are counted
       /* verilator lint_off PINCONNECTEMPTY */
-      .event_promotion_o(),
-      .event_drain_cmd_o(),
-      .event_evict_o    ()
+      .event_evict_o    (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .event_evict_pending_o(event_evict_pending_o)
   );
 
   // Drain commands, one per cycle to a CU with a reserved-lane credit
@@ -821,6 +832,8 @@ module rz_l2_bank
       .rst_ni       (rst_ni),
       .fence_i      (dec_walk_fence),
       .atomic_i     (dec_walk_atomic),
+      .maint_i      (maint_req_i),
+      .maint_invalidate_i(maint_invalidate_i),
       .req_i        (d_req),
       .replay_i     (d_sys_replay),
       .replay_err_i (d_err),
@@ -846,6 +859,7 @@ module rz_l2_bank
       .drain_done_i (mem_drain_done_i),
       .busy_o       (walk_busy),
       .invalidate_o (walk_invalidate),
+      .maint_done_o (maint_done_o),
       .det_o        (walk_det)
   );
 

@@ -4,7 +4,9 @@
 // once its replay has run. Visits enter the tag stage below replays and above
 // the crossbar, a way with an MSHR is visited again once its targets are
 // done, and after the last visit we hand over the write-backs, drain the
-// memory port and send the parked response through the pipeline.
+// memory port and send the parked response through the pipeline. A
+// maintenance walk from the control block is a full walk with no response:
+// it waits behind a running walk and signals maint_done_o after its drain.
 module rz_l2_walk
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -19,6 +21,8 @@ module rz_l2_walk
     // Starts and events from the D stage
     input logic                 fence_i,
     input logic                 atomic_i,
+    input logic                 maint_i,
+    input logic                 maint_invalidate_i,
     input l2_req_t              req_i,
     input logic                 replay_i,
     input logic                 replay_err_i,
@@ -55,6 +59,7 @@ module rz_l2_walk
 
     output logic    busy_o,
     output logic    invalidate_o,
+    output logic    maint_done_o,
     // Detector outcome of the atomic being answered
     output l2_det_t det_o
 );
@@ -84,6 +89,11 @@ module rz_l2_walk
   logic        [         1:0] inflight_q;
   logic        [         1:0] settle_q;
   logic        [WbCountW-1:0] ahead_q;
+  logic                       maint_q;
+  logic                       maint_pending_q;
+  logic                       maint_pending_invalidate_q;
+  logic                       maint_done_q;
+  logic                       maint_start;
 
   // Ways still to visit in this set
   logic        [  L2Ways-1:0] need;
@@ -121,6 +131,10 @@ module rz_l2_walk
   assign finish_take = (state_q == WalkFinish) && ready_i;
   assign load_visit = (state_q == WalkVisit) && (!visit_valid_q || visit_take) && pick_found;
 
+  // A queued maintenance walk starts once the engine is idle. The pending
+  // request keeps busy_o high, so D cannot start a fence in that cycle.
+  assign maint_start = (state_q == WalkIdle) && maint_pending_q && !fence_i && !atomic_i;
+
   // A set is done once nothing is left and every visit has been decided
   assign set_done = (state_q == WalkVisit) && (remaining == '0) && !visit_valid_q &&
       (inflight_q == '0);
@@ -146,7 +160,10 @@ module rz_l2_walk
       inflight_q    <= '0;
       settle_q      <= '0;
       ahead_q       <= '0;
+      maint_q       <= 1'b0;
+      maint_done_q  <= 1'b0;
     end else begin
+      maint_done_q <= 1'b0;
       inflight_q <= inflight_q + 2'(visit_take) - 2'(visit_done_i);
 
       // Visit register
@@ -173,6 +190,13 @@ module rz_l2_walk
             parked_q     <= req_i;
             invalidate_q <= 1'b0;
             single_q     <= 1'b1;
+          end else if (maint_start) begin
+            state_q      <= WalkVisit;
+            invalidate_q <= maint_pending_invalidate_q;
+            single_q     <= 1'b0;
+            maint_q      <= 1'b1;
+            set_q        <= '0;
+            left_q       <= '1;
           end
         end
         WalkAtomic: begin
@@ -217,13 +241,32 @@ module rz_l2_walk
           else if (wb_pop_i) ahead_q <= ahead_q - 1'b1;
         end
         WalkDrain: begin
-          if (drain_done_i) state_q <= WalkFinish;
+          if (drain_done_i && maint_q) begin
+            state_q      <= WalkIdle;
+            maint_q      <= 1'b0;
+            maint_done_q <= 1'b1;
+          end else if (drain_done_i) begin
+            state_q <= WalkFinish;
+          end
         end
         WalkFinish: begin
           if (finish_take) state_q <= WalkIdle;
         end
         default: state_q <= WalkIdle;
       endcase
+    end
+  end
+
+  // Maintenance request queue, one deep
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_pending_q            <= 1'b0;
+      maint_pending_invalidate_q <= 1'b0;
+    end else if (maint_i) begin
+      maint_pending_q            <= 1'b1;
+      maint_pending_invalidate_q <= maint_invalidate_i;
+    end else if (maint_start) begin
+      maint_pending_q <= 1'b0;
     end
   end
 
@@ -255,7 +298,8 @@ module rz_l2_walk
   assign req_o = visit_valid_q ? visit_req : parked_q;
   assign way_o = visit_way_q;
   assign set_o = set_q;
-  assign busy_o = (state_q != WalkIdle);
+  assign busy_o = (state_q != WalkIdle) || maint_pending_q;
+  assign maint_done_o = maint_done_q;
   assign invalidate_o = invalidate_q;
   assign det_o = det_q;
 
@@ -286,6 +330,14 @@ module rz_l2_walk
       drain_done_i |-> (state_q == WalkDrain) && drain_sent_q);
   park_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_i |-> state_q == WalkPark);
+  maint_waits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_i || atomic_i |-> !maint_pending_q);
+  maint_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_i |-> !maint_pending_q && !maint_q);
+  maint_no_response_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_q |-> state_q != WalkFinish);
+  maint_full_walk_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_q |-> !single_q);
   replay_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_i |-> state_q == WalkAtomic);
 `endif

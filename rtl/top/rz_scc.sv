@@ -64,11 +64,7 @@ module rz_scc
   logic [NumBanks-1:0] l1_credit_reserved [NumCu];
   logic [NumCu-1:0]    l1_rsp_valid;
   rz_xrsp_t            l1_rsp           [NumCu];
-  // Flush requests come from the maintenance command, which this version
-  // does not have yet, so the done pulses have no reader.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumCu-1:0]    l1_flush_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCu-1:0]    cu_req_ready;
 
   // Crossbar to bank
@@ -101,6 +97,16 @@ module rz_scc
   logic [NumBanks-1:0] bank_err_valid;
   logic [AddrW-1:0]    bank_err_addr [NumBanks];
   logic [CuIdW-1:0]    bank_err_cu   [NumBanks];
+
+  // Maintenance and detector events
+  logic                maint_l1_flush;
+  logic                maint_l1_inval;
+  logic                maint_bank_req;
+  logic                maint_bank_invalidate;
+  logic [NumBanks-1:0] maint_bank_done;
+  logic [NumBanks-1:0] event_promotion;
+  logic [NumBanks-1:0] event_drain_cmd;
+  logic [NumBanks-1:0] event_evict_pending;
 
   // Memory port errors and AXI
   logic [NumPorts-1:0] port_rd_err_valid;
@@ -140,9 +146,9 @@ module rz_scc
         .xrsp_i                (l1_rsp[cu]),
         .cfg_wcb_high_water_i  (cfg_wcb_high_water),
         .cfg_wcb_age_limit_i   (cfg_wcb_age_limit),
-        .flush_req_i           (1'b0),
+        .flush_req_i           (maint_l1_flush),
         .flush_done_o          (l1_flush_done[cu]),
-        .inval_req_i           (1'b0)
+        .inval_req_i           (maint_l1_inval)
     );
 
     assign cu_req_ready_o[cu] = cu_req_ready[cu] && port_enable_q;
@@ -219,7 +225,13 @@ module rz_scc
         .mem_drain_done_i      (mem_drain_done[bank]),
         .err_valid_o           (bank_err_valid[bank]),
         .err_addr_o            (bank_err_addr[bank]),
-        .err_cu_o              (bank_err_cu[bank])
+        .err_cu_o              (bank_err_cu[bank]),
+        .maint_req_i           (maint_bank_req),
+        .maint_invalidate_i    (maint_bank_invalidate),
+        .maint_done_o          (maint_bank_done[bank]),
+        .event_promotion_o     (event_promotion[bank]),
+        .event_drain_cmd_o     (event_drain_cmd[bank]),
+        .event_evict_pending_o (event_evict_pending[bank])
     );
   end
 
@@ -283,7 +295,16 @@ module rz_scc
       .port_wr_err_addr_i  (port_wr_err_addr),
       .bank_err_valid_i    (bank_err_valid),
       .bank_err_addr_i     (bank_err_addr),
-      .bank_err_cu_i       (bank_err_cu)
+      .bank_err_cu_i          (bank_err_cu),
+      .l1_flush_req_o         (maint_l1_flush),
+      .l1_flush_done_i        (l1_flush_done),
+      .l1_inval_req_o         (maint_l1_inval),
+      .bank_maint_req_o       (maint_bank_req),
+      .bank_maint_invalidate_o(maint_bank_invalidate),
+      .bank_maint_done_i      (maint_bank_done),
+      .event_promotion_i      (event_promotion),
+      .event_drain_cmd_i      (event_drain_cmd),
+      .event_evict_pending_i  (event_evict_pending)
   );
 
   // An APB access is held off until the ports are enabled
