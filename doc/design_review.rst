@@ -58,7 +58,8 @@ Findings of the first review
        wg-releases F, and X's acquire of F is not promoted.
      - high
      - The detector is never cleared while the block runs.
-     - open: needs the detector and the maintenance command
+     - ``dr5_inval_promotion`` (top level): invalidate-all runs while three
+       wg-scope messages pass, released before, during and after the walks
    * - DR6
      - Bank 0's drain of Y has taken its snapshot. Y stores C and releases F2
        at bank 1, whose command merges into the running drain, so bank 1's
@@ -142,8 +143,8 @@ Findings of the first review
        the fill then returns memory data without the dirty bytes.
      - high
      - The walk revisits a way with an active MSHR after its fill and targets.
-     - ``walk_dr17`` and ``walk_race`` (bank unit). Top-level test with
-       invalidate-all open: needs the maintenance command
+     - ``walk_dr17`` and ``walk_race`` (bank unit), ``maint_traffic``
+       (top level, flush and invalidate-all under random traffic)
    * - DR18
      - Y wg-releases F, X reads F with a relaxed atomic and issues an acquire
        fence, and nothing drains Y.

@@ -473,6 +473,23 @@ is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` give
        cycles. A line older than this drains. Zero disables the age drain.
        Whatever the settings, a store that finds all 16 lines in use drains
        the oldest line.
+   * - 0x014
+     - ``MAINT_CMD``
+     - WO, RO
+     - 0
+     - [0] ``FLUSH`` and [1] ``INVALIDATE`` start a command and read zero.
+       [8] ``BUSY`` (read-only) is set while a command runs
+   * - 0x018
+     - ``ERR_PORT``
+     - RW1C
+     - 0
+     - [7:0] AXI read error seen on port p (bit p), [15:8] AXI write error
+       seen on port p (bit 8 + p)
+   * - 0x01C
+     - ``ERR_CU``
+     - RW1C
+     - 0
+     - [15:0] misaligned atomic or unknown opcode from CU c (bit c)
    * - 0x020
      - ``ERR_STATUS``
      - RW1C, RO
@@ -495,6 +512,27 @@ is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` give
      - RW
      - 0
      - [0] ``AXI_RD``, [1] ``AXI_WR``, [2] ``ATOMIC``
+   * - 0x030
+     - ``EVT_PROMOTIONS``
+     - RO
+     - 0
+     - acquires whose response waited on a drain
+   * - 0x034
+     - ``EVT_DRAIN_CMDS``
+     - RO
+     - 0
+     - drain commands sent to the L1s
+   * - 0x038
+     - ``EVT_DET_EVICTIONS``
+     - RO
+     - 0
+     - detector entries with pending CUs that were evicted
+   * - 0x03C
+     - ``EVT_CLEAR``
+     - WO
+     - 0
+     - [0] clears ``EVT_PROMOTIONS``, [1] ``EVT_DRAIN_CMDS``, [2]
+       ``EVT_DET_EVICTIONS``. Reads zero
 
 The first error is captured when ``ERR_STATUS[2:0]`` is zero. Later errors
 set their own bit and ``MULTI`` and leave the capture alone. The capture
@@ -505,9 +543,55 @@ errors arrive in one cycle, AXI read errors win over AXI write errors, which
 win over atomic errors, and a lower port or bank index wins within a kind.
 ``irq_o`` is high while ``ERR_STATUS[2:0] & IRQ_ENABLE[2:0]`` is not zero.
 
-Offsets 0x014 (maintenance command) and 0x030 to 0x03C (event counters) are
-reserved for the maintenance and event-counter registers and answer
-``PSLVERR`` in this version.
+``ERR_PORT`` and ``ERR_CU`` keep one sticky bit per source beside the
+summary in ``ERR_STATUS`` and are cleared on their own, byte by byte under
+``PSTRB``. As in ``ERR_STATUS``, an error that arrives with the clear of its
+bit leaves the bit set. A write to ``ERR_STATUS`` does not clear them.
+
+Maintenance command
+~~~~~~~~~~~~~~~~~~~
+
+Software writes ``MAINT_CMD`` with ``FLUSH`` or ``INVALIDATE`` set (and
+``PSTRB[0]`` high) to start a command, then polls ``BUSY`` until it reads
+zero. A flush proceeds in three steps:
+
+1. Every L1 drains its WCB. The next step waits until every L1 has reported
+   its drain done.
+2. Every bank walks all of its sets and writes back every dirty line, which
+   stays valid and clean (a partial line is written back and dropped).
+3. Each bank's walk ends on the drain of its memory port, so the write-backs
+   have their B responses. ``BUSY`` clears when every bank is done.
+
+Invalidate-all does the same, but its walk drops every L2 line after writing
+back the dirty ones, and every L1 is flash invalidated in the last cycle of
+the command. The scope-mismatch detector is left alone, because clearing it
+would lose the pending release of a CU that stores and releases during the
+command, and a later acquire would not be promoted.
+
+Both commands run alongside traffic. Every store and atomic that was
+answered before the write to ``MAINT_CMD`` is in memory when ``BUSY``
+clears. Writes that arrive while the command runs may or may not be covered.
+With both bits written the command is invalidate-all. A write of
+``MAINT_CMD`` while ``BUSY`` is set is ignored and answered without an
+error, and so is a write with neither bit set.
+
+A bank that is already running a walk for a system-scope fence or atomic
+when the command reaches it finishes that walk first. The command's walk
+waits behind it (a bank queues one maintenance walk) and then starts at
+set 0, so it is always a full walk. While the maintenance walk is queued or
+running, system-scope fences and atomics at that bank are retried at their
+crosspoint head as they are behind any other walk. A reset abandons the
+command and clears ``BUSY``.
+
+Event counters
+~~~~~~~~~~~~~~
+
+The three ``EVT_`` registers count events of the detector slices summed over
+the banks. They are 32 bits wide and wrap to zero. Writes to them are
+ignored. Writing a one to a bit of ``EVT_CLEAR`` (with ``PSTRB[0]`` high)
+sets that counter to zero. An event reaches its counter two cycles after it
+happens, so events in the access phase of the clear and in the cycle before
+it are counted after the clear.
 
 Reset
 -----

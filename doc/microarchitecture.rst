@@ -230,6 +230,15 @@ it releases and an invalidate walk when it acquires. The L1 sends it to every
 bank and waits for every answer. A fence or system atomic that arrives while
 a walk runs is retried at its crosspoint head.
 
+The maintenance command of the control block reaches the walk engine through
+``maint_req_i`` once every L1 has drained its WCB. The engine keeps one such
+request queued behind a running walk and starts it from set 0 when it is
+idle, so the maintenance walk is always full. The queued request keeps the
+engine busy, so no fence can start in between. A maintenance walk parks no
+response: after its drain it pulses ``maint_done_o`` and goes idle. The
+control block sums the detector's promotion, drain-command and
+pending-eviction pulses of all banks into its event counters.
+
 A system-scope atomic of any order always reads its line from memory. On a
 hit it writes the dirty copy back first and refetches into the same way. It
 performs the operation, writes the line through and waits for the memory

@@ -1511,6 +1511,123 @@ module tb_rz_l2_bank;
     read_back("walk_race");
   endtask
 
+  // Maintenance requests, one at a time as the control block sends them
+  int unsigned maint_reqs = 0;
+  int unsigned maint_dones = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && maint_done) maint_dones <= maint_dones + 1;
+  end
+
+  task automatic maint_pulse(bit invalidate);
+    @(negedge clk);
+    maint_req = 1'b1;
+    maint_invalidate = invalidate;
+    maint_reqs++;
+    @(negedge clk);
+    maint_req = 1'b0;
+    maint_invalidate = 1'b0;
+  endtask
+
+  task automatic wait_maint(string what, longint unsigned limit = 200000);
+    longint unsigned start;
+    start = cycle;
+    while (maint_dones != maint_reqs) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: maintenance walk not done after %0d cycles", what, limit));
+        return;
+      end
+    end
+  endtask
+
+  // A maintenance invalidate queued behind a flush walk, then maintenance
+  // walks under traffic with system fences and atomics
+  task automatic test_walk_maint();
+    line_t lines[$];
+    line_t line;
+    int unsigned key;
+    int unsigned reads_before;
+    int unsigned drains_before;
+    longint unsigned start;
+    b_lat_max = 60;
+    for (int unsigned i = 0; i < 32; i++) begin
+      line = make_line(950 + i / 4, i % 16);
+      lines.push_back(line);
+      if (i % 3 == 0) read(i % NumCu, line);
+      else write(i % NumCu, line, random_mask(), random_data());
+    end
+    run_until_idle("walk_maint fill");
+
+    drains_before = drains;
+    fence_sys(2, RZ_ORD_RELEASE);
+    key = {CuIdW'(2), TxnIdW'(next_id[2] - 1)};
+    start = cycle;
+    while (!walk_busy_now()) begin
+      @(posedge clk);
+      if (cycle - start > 1000) begin
+        fail("walk_maint: the fence did not start a walk");
+        break;
+      end
+    end
+    maint_pulse(1'b1);
+    while (maint_dones != maint_reqs) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        fail("walk_maint: queued walk not done");
+        break;
+      end
+    end
+    if (!seen_data.exists(key)) fail("walk_maint: the queued walk finished before the fence");
+    run_until_idle("walk_maint queued");
+    if (drains - drains_before < 2) fail("walk_maint: expected a drain for each walk");
+
+    // The invalidate walk dropped every line, so reads see memory changed
+    // behind the bank
+    foreach (lines[i]) begin
+      external_write(lines[i], 8 * (i % 8), {$urandom, $urandom});
+      gold[lines[i]] = mem_get(lines[i]);
+    end
+    reads_before = mem_reads;
+    foreach (lines[i]) read(i % NumCu, lines[i]);
+    run_until_idle("walk_maint reads");
+    if (mem_reads - reads_before != lines.size()) begin
+      fail($sformatf("walk_maint: %0d of %0d lines read from memory", mem_reads - reads_before,
+                     lines.size()));
+    end
+    read_back("walk_maint");
+
+    // Under traffic
+    offer_pct = 90;
+    credit_pct = 70;
+    wb_ready_pct = 60;
+    lat_min = 2;
+    lat_max = 150;
+    for (int unsigned round = 0; round < 10; round++) begin
+      random_traffic(10, 24, 6, 1'b0);
+      if (maint_dones == maint_reqs) maint_pulse($urandom_range(1));
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        if ($urandom_range(99) < 15) fence_sys(cu, rz_order_e'(1 + $urandom_range(2)));
+        else if ($urandom_range(99) < 10) begin
+          atomic_sys(cu, make_line($urandom_range(23), $urandom_range(5)), 8 * $urandom_range(7),
+                     rz_amo_e'($urandom_range(8)), 1'b1, {$urandom, $urandom});
+        end
+      end
+      random_traffic(10, 24, 6, 1'b0);
+    end
+    run_until_idle("walk_maint traffic", 3000000);
+    wait_maint("walk_maint traffic");
+    $display("INFO walk_maint: %0d maintenance walks, %0d drains", maint_reqs, drains);
+    offer_pct = 100;
+    credit_pct = 100;
+    wb_ready_pct = 100;
+    read_back("walk_maint");
+  endtask
+
+  function automatic bit walk_busy_now();
+    return dut.walk_busy;
+  endfunction
+
   // Main
   string test_name;
 
@@ -1554,6 +1671,7 @@ module tb_rz_l2_bank;
       "walk_dr17": test_walk_dr17();
       "sys_atomic": test_sys_atomic();
       "walk_race": test_walk_race();
+      "walk_maint": test_walk_maint();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -50,8 +50,11 @@ control block, all on one clock.
   outstanding-write table, reads held behind write-backs of the same line, and
   per-bank drains.
 - Control: APB4 registers for identification, build configuration, WCB
-  thresholds, sticky error status with the first error's address and source,
-  and the interrupt enable. `sw/rz_scc_regs.h` is the C register header.
+  thresholds, sticky error status with the first error's address and source
+  and per-port and per-CU error bits, the interrupt enable, the maintenance
+  command (flush, invalidate-all) that runs beside traffic, and wrapping
+  event counters for promotions, drain commands and evictions of detector
+  entries with pending CUs. `sw/rz_scc_regs.h` is the C register header.
 - Scope-mismatch detector slice (`rtl/det/`): per-half pending, writer and
   seen masks, eviction wait, fresh drains and a promotion buffer. It is tested
   on its own (`make test-det`) and is not yet wired into the banks.
@@ -102,8 +105,6 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
 - A walk has no bound on its wait for a way whose line keeps getting a new
   MSHR, and a system atomic retries while an MSHR for its line is active.
   Neither was seen in the tests.
-- The maintenance command (flush, invalidate-all) and the event counters are
-  not in the control block yet. Their offsets answer PSLVERR.
 - Eleven of the 30 mutants survive their tests: M003, M006, M009, M011,
   M015, M019, M021, M022, M024, M027 and M028. Several look equivalent (an
   out-of-range loop bound, or a default that every field overwrites), and
