@@ -1514,16 +1514,17 @@ module tb_rz_l2_bank;
   // Maintenance requests, one at a time as the control block sends them
   int unsigned maint_reqs = 0;
   int unsigned maint_dones = 0;
+  bit          maint_stop = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && maint_done) maint_dones <= maint_dones + 1;
   end
 
   task automatic maint_pulse(bit invalidate);
+    maint_reqs++;
     @(negedge clk);
     maint_req = 1'b1;
     maint_invalidate = invalidate;
-    maint_reqs++;
     @(negedge clk);
     maint_req = 1'b0;
     maint_invalidate = 1'b0;
@@ -1603,9 +1604,15 @@ module tb_rz_l2_bank;
     wb_ready_pct = 60;
     lat_min = 2;
     lat_max = 150;
+    maint_stop = 1'b0;
+    fork
+      while (!maint_stop) begin
+        repeat ($urandom_range(20, 600)) @(posedge clk);
+        if (!maint_stop && (maint_dones == maint_reqs)) maint_pulse($urandom_range(1));
+      end
+    join_none
     for (int unsigned round = 0; round < 10; round++) begin
       random_traffic(10, 24, 6, 1'b0);
-      if (maint_dones == maint_reqs) maint_pulse($urandom_range(1));
       for (int unsigned cu = 0; cu < NumCu; cu++) begin
         if ($urandom_range(99) < 15) fence_sys(cu, rz_order_e'(1 + $urandom_range(2)));
         else if ($urandom_range(99) < 10) begin
@@ -1616,7 +1623,9 @@ module tb_rz_l2_bank;
       random_traffic(10, 24, 6, 1'b0);
     end
     run_until_idle("walk_maint traffic", 3000000);
+    maint_stop = 1'b1;
     wait_maint("walk_maint traffic");
+    if (maint_reqs < 4) fail($sformatf("walk_maint: only %0d maintenance walks", maint_reqs));
     $display("INFO walk_maint: %0d maintenance walks, %0d drains", maint_reqs, drains);
     offer_pct = 100;
     credit_pct = 100;
