@@ -111,6 +111,53 @@ guess, a value that rule 1 allows against the chain's writes is accepted. The sy
 is the meet of the clocks of every write it may have read from, so an
 ambiguous read never adds a happens-before edge that may not exist.
 
+Mixed blocks
+~~~~~~~~~~~~
+
+A word can also take plain stores, or atomics of the other size on the same
+bytes. The chain above cannot describe that, so we then order the naturally
+aligned 8-byte block around the word instead. We call the word and its
+block mixed once one of these holds:
+
+* a plain store writes bytes of a word that atomics have already used,
+* a plain store to the word's bytes was issued before its first atomic,
+* an 8-byte atomic and a 4-byte atomic overlap.
+
+Every block that atomics use records its atomics and the plain stores that
+write its bytes, starting with the stores still in the byte histories when
+its first atomic is issued. The initial contents give the starting bytes.
+Once the block is mixed, the model looks for one order of all of these
+events in which every atomic reads exactly the bytes that the events before
+it left, and in which u comes before x whenever
+
+* u happens before x (so a store of CU C comes before a later atomic of C),
+  or
+* u is an atomic that was answered before x was issued.
+
+An atomic is performed at one instant between its request and its response,
+which gives the second edge. A store has no such bound, because it can sit in
+its CU's WCB long after its response, so a store that is never read can go
+anywhere after its request. Two 4-byte atomics on the two halves of a block
+share the order too. This costs nothing, because they do not touch the same
+bytes.
+
+For example, cu0 does an 8-byte ``XCHG`` of 0x11 and is answered with 0.
+Later cu1 issues a 4-byte ``ADD`` on the low half and reads 0. The byte rule
+below allows that value, since nothing synchronizes the two CUs, but the
+``XCHG`` was answered before the ``ADD`` was issued, so no order exists and
+the model reports a lost or reordered atomic under rule 2.
+
+The search runs when no atomic on the block is in flight and its history has
+doubled since the previous search, and once more in ``rz_ref_final``. It
+places an atomic that leaves the bytes unchanged at once, tries the other
+atomics before the stores, and remembers dead ends by the set of placed
+events and the bytes. A block that has no order is reported once, with the
+end of the longest order found and the atomics that cannot follow it.
+
+The atomics of a mixed word are also judged byte by byte like loads, and
+they do not synchronize. Their acquire and release edges are dropped, which
+can hide a violation but never invent one.
+
 At the end, ``rz_ref_word_value`` gives the last value of a word, and
 ``rz_ref_check_line`` compares a drained line with the model. Each byte must
 hold a write that no other write to it happens after, and an atomic word must
@@ -186,13 +233,21 @@ read any old value, so a CU that stays idle keeps the lists long. A list
 that grows past 64 writes is cut to 32, and the values cut off are accepted
 from then on for that byte. The report counts these cuts and the bytes accepted unchecked.
 
-A plain store to a word that atomics have already used, or atomics of both
-sizes on the same bytes, turn the word into a mixed word. Its atomics are then judged byte by byte like loads and do not
-synchronize. A chain keeps at most 1,024 entries, and its search for an order
-stops after two million steps, which is reported as a lost update.
+A chain keeps at most 1,024 entries, and its search for an order stops after
+two million steps, which is reported as a lost update. The same step limit
+applies to the search of a mixed block. A block keeps at most 2,048 events.
+Past that, and when a byte history of the block was cut before its first
+atomic, the block is left unordered, and the report counts such mixed
+blocks. ``rz_ref_word_value`` and ``rz_ref_check_line`` do not give or check
+the final value of a mixed word, because several orders can fit.
 
 The C unit tests in ``dv/model/test`` run with ``make test-model``. Besides
 hand-made histories they replay generated histories from a memory that
 performs each request at one instant, with and without per-CU caches, and
 check that these pass and that a corrupted load, a corrupted atomic and a
-dropped response are caught.
+dropped response are caught. A mixed variant puts atomics of both sizes and
+plain stores on the same 16 bytes, and two mutations of it must be caught in
+every run: an atomic whose write is lost, and an atomic performed on the
+bytes as they were before the previous atomic. A run counts once an atomic
+issued after the mutated one was answered has read the bytes with no store
+landing on them first.

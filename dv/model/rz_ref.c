@@ -39,6 +39,8 @@ enum { KIND_ERR, KIND_RULE1, KIND_RULE2, KIND_RULE3, KIND_USAGE, NUM_KINDS };
 #define HORIZON_REFRESH 2048
 #define SEARCH_BUDGET 2000000
 #define HB_WINDOW 512
+#define BLOCK_CAP 2048
+#define BLOCK_FIRST_SEARCH 32
 
 // ---------------------------------------------------------------------------
 // Vector clocks
@@ -56,6 +58,7 @@ typedef struct vclock {
 
 typedef struct request request;
 typedef struct word word;
+typedef struct block block;
 
 struct request {
   request* live_prev;
@@ -99,6 +102,8 @@ typedef struct line {
   byte_hist bytes[LINE_BYTES];
   word** words;
   int num_words, cap_words;
+  block** blocks;
+  int num_blocks, cap_blocks;
 } line;
 
 typedef struct chain_entry {
@@ -109,9 +114,21 @@ typedef struct chain_entry {
   int uncertain;
 } chain_entry;
 
+// Every atomic and plain store on one naturally aligned 8-byte block, kept
+// for the order search once the block's words are mixed
+struct block {
+  uint64_t addr;
+  uint8_t start[8];
+  int mixed, untracked, failed, ordered, active;
+  request** events;
+  int num_events, cap_events;
+  int searched;
+};
+
 struct word {
   uint64_t addr;
   int size64, bytes;
+  block* block;
   int mixed, root_known, truncated, issued;
   chain_entry* entries;
   int num_entries, cap_entries, tail;
@@ -157,6 +174,7 @@ static struct {
 
   map lines;
   map words;
+  map blocks;
   deferred* deferred_list;
   request live;
 
@@ -166,6 +184,7 @@ static struct {
 
   long requests, responses, loads_checked, bytes_checked, atomics_checked;
   long deferred_checks, unchecked_bytes, truncations, mixed_words, synchronized;
+  long blocks_ordered, blocks_untracked, block_searches;
   long errors, kind_errors[NUM_KINDS];
   long printed;
   int print_limit;
@@ -760,6 +779,323 @@ static int words_overlap(uint64_t a, int a_bytes, uint64_t b, int b_bytes) {
 static void word_mark_mixed(word* w) {
   if (!w->mixed) m.mixed_words++;
   w->mixed = 1;
+  w->block->mixed = 1;
+}
+
+// ---------------------------------------------------------------------------
+// Order of mixed blocks
+//
+// Once a block takes atomics of both sizes or plain stores on bytes that
+// atomics use, its atomics are ordered together with those stores. An atomic
+// is performed at one instant between its request and its response, and a
+// store at some instant after its request, so we look for one order of all of
+// them in which every atomic reads the bytes left before it and which keeps
+// these edges: u goes before x when u happens before x, or when u is an
+// atomic answered before x was issued.
+
+static void block_add(block* b, request* r) {
+  if (b->untracked) return;
+  if (b->num_events == BLOCK_CAP) {
+    for (int i = 0; i < b->num_events; i++) request_unref(b->events[i]);
+    b->num_events = 0;
+    b->untracked = 1;
+    return;
+  }
+  request_ref(r);
+  PUSH(b->events, b->num_events, b->cap_events, r);
+}
+
+static int by_id(const void* a, const void* b) {
+  uint32_t x = (*(request* const*)a)->id, y = (*(request* const*)b)->id;
+  return x < y ? -1 : x > y;
+}
+
+// The first atomic on a block creates it. Stores that are still in the byte
+// histories join as events, and a byte whose history was cut leaves the block
+// untracked, because a store it needs may be gone.
+static block* block_get(uint64_t addr) {
+  uint64_t base = addr & ~7ULL;
+  block* b = map_get(&m.blocks, base >> 3);
+  if (b) return b;
+
+  b = xcalloc(1, sizeof(block));
+  b->addr = base;
+  map_put(&m.blocks, base >> 3, b);
+  line* ln = line_get(base);
+  int offset = (int)(base & (LINE_BYTES - 1));
+  memcpy(b->start, &ln->init[offset], 8);
+  PUSH(ln->blocks, ln->num_blocks, ln->cap_blocks, b);
+
+  for (int k = 0; k < 8; k++) {
+    byte_hist* hist = &ln->bytes[offset + k];
+    if (hist->dropped) b->untracked = 1;
+    for (int i = 0; i < hist->count; i++) {
+      request* writer = hist->entries[i].writer;
+      int seen = writer->op != OP_STORE;
+      for (int j = 0; j < b->num_events && !seen; j++) seen = b->events[j] == writer;
+      if (!seen) block_add(b, writer);
+    }
+  }
+  if (b->untracked) {
+    for (int i = 0; i < b->num_events; i++) request_unref(b->events[i]);
+    b->num_events = 0;
+  }
+  qsort(b->events, (size_t)b->num_events, sizeof(request*), by_id);
+  return b;
+}
+
+typedef struct order_search {
+  block* b;
+  request** items;
+  int count;
+  int* pending_before;
+  int** after;
+  int* num_after;
+  int* used;
+  int* order;
+  int* best_order;
+  int best_depth;
+  uint8_t state[8];
+  uint64_t* keys;
+  uint64_t placed_hash;
+  uint64_t* dead;
+  size_t dead_capacity;
+  long budget;
+} order_search;
+
+static int must_precede(const request* u, const request* x) {
+  if (vc_has(&x->clock, u)) return 1;
+  return u->op == OP_ATOMIC && u->resp_seq < x->id;
+}
+
+static uint64_t state_hash(const uint8_t* state) {
+  uint64_t value = 0;
+  memcpy(&value, state, 8);
+  return hash_key(value ^ 0x9e3779b97f4a7c15ULL);
+}
+
+// Bytes of the block that an event writes, and the values
+static int event_effect(const order_search* s, const request* r, uint8_t* bytes) {
+  if (r->op == OP_STORE) {
+    int offset = (int)(s->b->addr & (LINE_BYTES - 1));
+    int mask = 0;
+    for (int k = 0; k < 8; k++)
+      if ((r->mask >> (offset + k)) & 1) {
+        mask |= 1 << k;
+        bytes[k] = r->data[offset + k];
+      }
+    return mask;
+  }
+  if (!r->writes) return 0;
+  int start = (int)(r->addr & 7);
+  for (int k = 0; k < (r->size64 ? 8 : 4); k++) bytes[start + k] = (uint8_t)byte_of(r->new_value, k);
+  return (r->size64 ? 0xff : 0xf) << start;
+}
+
+static int reads_state(const order_search* s, const request* r) {
+  if (r->op != OP_ATOMIC) return 1;
+  int start = (int)(r->addr & 7);
+  for (int k = 0; k < (r->size64 ? 8 : 4); k++)
+    if (s->state[start + k] != byte_of(r->old_value, k)) return 0;
+  return 1;
+}
+
+static int changes_state(const order_search* s, const request* r) {
+  uint8_t bytes[8];
+  int mask = event_effect(s, r, bytes);
+  for (int k = 0; k < 8; k++)
+    if (((mask >> k) & 1) && bytes[k] != s->state[k]) return 1;
+  return 0;
+}
+
+static int dead_lookup(const order_search* s, uint64_t key) {
+  size_t slot = (size_t)key & (s->dead_capacity - 1);
+  while (s->dead[slot]) {
+    if (s->dead[slot] == key) return 1;
+    slot = (slot + 1) & (s->dead_capacity - 1);
+  }
+  return 0;
+}
+
+static void dead_insert(order_search* s, uint64_t key) {
+  size_t slot = (size_t)key & (s->dead_capacity - 1);
+  int probes = 0;
+  while (s->dead[slot] && probes++ < 64) slot = (slot + 1) & (s->dead_capacity - 1);
+  if (!s->dead[slot]) s->dead[slot] = key;
+}
+
+static void place(order_search* s, int i, uint8_t* saved) {
+  uint8_t bytes[8];
+  memcpy(saved, s->state, 8);
+  int mask = event_effect(s, s->items[i], bytes);
+  for (int k = 0; k < 8; k++)
+    if ((mask >> k) & 1) s->state[k] = bytes[k];
+  s->used[i] = 1;
+  s->placed_hash ^= s->keys[i];
+  for (int k = 0; k < s->num_after[i]; k++) s->pending_before[s->after[i][k]]--;
+}
+
+static void unplace(order_search* s, int i, const uint8_t* saved) {
+  memcpy(s->state, saved, 8);
+  s->used[i] = 0;
+  s->placed_hash ^= s->keys[i];
+  for (int k = 0; k < s->num_after[i]; k++) s->pending_before[s->after[i][k]]++;
+}
+
+static int order_step(order_search* s, int depth) {
+  if (depth > s->best_depth) {
+    s->best_depth = depth;
+    memcpy(s->best_order, s->order, (size_t)depth * sizeof(int));
+  }
+  if (depth == s->count) return 1;
+  if (--s->budget < 0) return 0;
+  uint64_t key = (s->placed_hash ^ state_hash(s->state)) | 1;
+  if (dead_lookup(s, key)) return 0;
+
+  uint8_t saved[8];
+
+  // An atomic that leaves the bytes as they are can go first without loss of
+  // generality, so it is placed without trying the others. A store cannot,
+  // because later it may put back bytes that others changed in between.
+  for (int i = 0; i < s->count; i++) {
+    request* x = s->items[i];
+    if (s->used[i] || s->pending_before[i] || x->op != OP_ATOMIC || !reads_state(s, x) || changes_state(s, x))
+      continue;
+    place(s, i, saved);
+    s->order[depth] = i;
+    int found = order_step(s, depth + 1);
+    unplace(s, i, saved);
+    if (!found && s->budget >= 0) dead_insert(s, key);
+    return found;
+  }
+
+  // Atomics before stores, since a store is seldom needed early
+  for (int pass = 0; pass < 2; pass++)
+    for (int i = 0; i < s->count; i++) {
+      request* x = s->items[i];
+      if (s->used[i] || s->pending_before[i] || (x->op == OP_ATOMIC) != (pass == 0)) continue;
+      if (!reads_state(s, x)) continue;
+      place(s, i, saved);
+      s->order[depth] = i;
+      int found = order_step(s, depth + 1);
+      unplace(s, i, saved);
+      if (found) return 1;
+      if (s->budget < 0) return 0;
+    }
+  dead_insert(s, key);
+  return 0;
+}
+
+static void report_block(order_search* s, long long cycle) {
+  char text[160];
+  block* b = s->b;
+  int atomics = 0, stores = 0;
+  for (int i = 0; i < s->count; i++) atomics += s->items[i]->op == OP_ATOMIC, stores += s->items[i]->op == OP_STORE;
+  violation(KIND_RULE2, cycle,
+            "atomics on block 0x%010llx cannot be put in one order with its plain stores%s (%d atomics, %d stores; "
+            "an update was lost or an atomic was reordered)",
+            (unsigned long long)b->addr, s->budget < 0 ? " within the search limit" : "", atomics, stores);
+  if (m.printed > m.print_limit) return;
+
+  // Replay the longest order found and show where it stops
+  memcpy(s->state, b->start, 8);
+  int first = s->best_depth > 6 ? s->best_depth - 6 : 0;
+  for (int d = 0; d < s->best_depth; d++) {
+    request* x = s->items[s->best_order[d]];
+    uint8_t bytes[8];
+    int mask = event_effect(s, x, bytes);
+    for (int k = 0; k < 8; k++)
+      if ((mask >> k) & 1) s->state[k] = bytes[k];
+    if (d < first) continue;
+    if (x->op == OP_ATOMIC)
+      printf("    ordered: %s read 0x%llx, wrote 0x%llx\n", describe(x, text, sizeof(text)),
+             (unsigned long long)x->old_value, (unsigned long long)x->new_value);
+    else
+      printf("    ordered: %s\n", describe(x, text, sizeof(text)));
+  }
+  uint64_t value = 0;
+  memcpy(&value, s->state, 8);
+  printf("    block then holds 0x%016llx, and none of these can follow:\n", (unsigned long long)value);
+  int used_count = 0;
+  for (int d = 0; d < s->best_depth; d++) s->used[s->best_order[d]] = 2;
+  for (int i = 0; i < s->count && used_count < 8; i++) {
+    request* x = s->items[i];
+    if (s->used[i] == 2 || x->op != OP_ATOMIC) continue;
+    used_count++;
+    printf("    %s read 0x%llx, wrote 0x%llx\n", describe(x, text, sizeof(text)),
+           (unsigned long long)x->old_value, (unsigned long long)x->new_value);
+  }
+}
+
+static int block_search(block* b, long long cycle) {
+  if (!b->mixed || b->untracked || b->failed) return 0;
+  m.block_searches++;
+  b->searched = b->num_events;
+
+  order_search s = {0};
+  s.b = b;
+  s.items = xcalloc((size_t)b->num_events + 1, sizeof(request*));
+  for (int i = 0; i < b->num_events; i++) {
+    request* r = b->events[i];
+    if (r->op == OP_ATOMIC && (!r->done || r->err)) continue;
+    s.items[s.count++] = r;
+  }
+  int n = s.count;
+  s.pending_before = xcalloc((size_t)n + 1, sizeof(int));
+  s.after = xcalloc((size_t)n + 1, sizeof(int*));
+  s.num_after = xcalloc((size_t)n + 1, sizeof(int));
+  s.used = xcalloc((size_t)n + 1, sizeof(int));
+  s.order = xcalloc((size_t)n + 1, sizeof(int));
+  s.best_order = xcalloc((size_t)n + 1, sizeof(int));
+  s.keys = xcalloc((size_t)n + 1, sizeof(uint64_t));
+  s.dead_capacity = 1 << 16;
+  s.dead = xcalloc(s.dead_capacity, sizeof(uint64_t));
+  s.budget = SEARCH_BUDGET;
+  memcpy(s.state, b->start, 8);
+
+  int* scratch_after = xcalloc((size_t)n + 1, sizeof(int));
+  for (int i = 0; i < n; i++) {
+    int count = 0;
+    s.keys[i] = hash_key(((uint64_t)s.items[i]->id << 20) ^ 0x5bd1e995ULL);
+    for (int j = 0; j < n; j++)
+      if (j != i && must_precede(s.items[i], s.items[j])) {
+        scratch_after[count++] = j;
+        s.pending_before[j]++;
+      }
+    s.after[i] = xcalloc((size_t)count + 1, sizeof(int));
+    memcpy(s.after[i], scratch_after, (size_t)count * sizeof(int));
+    s.num_after[i] = count;
+  }
+  free(scratch_after);
+
+  int found = order_step(&s, 0);
+  if (found) {
+    if (!b->ordered) m.blocks_ordered++;
+    b->ordered = 1;
+  } else {
+    b->failed = 1;
+    report_block(&s, cycle);
+  }
+
+  for (int i = 0; i < n; i++) free(s.after[i]);
+  free(s.after);
+  free(s.items);
+  free(s.pending_before);
+  free(s.num_after);
+  free(s.used);
+  free(s.order);
+  free(s.best_order);
+  free(s.keys);
+  free(s.dead);
+  return !found;
+}
+
+// Searches run when nothing is in flight on the block and its history has
+// doubled since the last one, so the work stays quadratic overall
+static int block_maybe_search(block* b, long long cycle) {
+  if (!b->mixed || b->active || b->untracked || b->failed) return 0;
+  if (b->num_events < BLOCK_FIRST_SEARCH || b->num_events < 2 * b->searched) return 0;
+  return block_search(b, cycle);
 }
 
 static word* word_get(uint64_t addr, int size64) {
@@ -771,6 +1107,7 @@ static word* word_get(uint64_t addr, int size64) {
   w->addr = addr;
   w->size64 = size64;
   w->bytes = size64 ? 8 : 4;
+  w->block = block_get(addr);
   map_put(&m.words, key, w);
 
   // Starting value
@@ -784,6 +1121,10 @@ static word* word_get(uint64_t addr, int size64) {
   }
   w->root_known = !plain_writes;
   word_add_entry(w, NULL, value, NULL, 0);
+
+  // A store issued before the first atomic may still land after some of
+  // them, so such a word is mixed from the start
+  if (plain_writes) word_mark_mixed(w);
 
   // Atomics of two sizes on the same bytes cannot share one chain
   for (int i = 0; i < ln->num_words; i++)
@@ -1250,6 +1591,7 @@ static void free_all(void) {
       free(ln->bytes[b].dropped);
     }
     free(ln->words);
+    free(ln->blocks);
     free(ln);
   }
   for (size_t i = 0; i < m.words.capacity; i++) {
@@ -1272,8 +1614,16 @@ static void free_all(void) {
     request_unref(item->reader);
     free(item);
   }
+  for (size_t i = 0; i < m.blocks.capacity; i++) {
+    block* b = m.blocks.values ? m.blocks.values[i] : NULL;
+    if (!b) continue;
+    for (int k = 0; k < b->num_events; k++) request_unref(b->events[k]);
+    free(b->events);
+    free(b);
+  }
   map_free(&m.lines);
   map_free(&m.words);
+  map_free(&m.blocks);
 
   // Whatever is left is held only by the outstanding table
   while (m.live.live_next != &m.live) {
@@ -1378,6 +1728,8 @@ int rz_ref_issue(int cu, int wf, int tag, int op, long long addr, const svBitVec
       line* ln = line_get(r->addr);
       for (int i = 0; i < LINE_BYTES; i++)
         if ((r->mask >> i) & 1) hist_add(ln, i, r, r->data[i], 1);
+      for (int i = 0; i < ln->num_blocks; i++)
+        if ((0xffULL << (ln->blocks[i]->addr & (LINE_BYTES - 1))) & r->mask) block_add(ln->blocks[i], r);
       for (int i = 0; i < ln->num_words; i++) {
         word* w = ln->words[i];
         uint64_t bytes = (w->bytes == 8 ? 0xffULL : 0xfULL) << (w->addr & (LINE_BYTES - 1));
@@ -1396,6 +1748,8 @@ int rz_ref_issue(int cu, int wf, int tag, int op, long long addr, const svBitVec
       word* w = word_get(r->addr, r->size64);
       r->word = w;
       w->issued++;
+      w->block->active++;
+      block_add(w->block, r);
       request_ref(r);
       PUSH(w->active, w->num_active, w->cap_active, r);
       if (amo != AMO_LOAD) {
@@ -1444,6 +1798,7 @@ static int complete_atomic(request* r, const uint8_t* bytes, int err, int poison
   word* w = r->word;
   list_remove(w->active, &w->num_active, r);
   request_unref(r);
+  w->block->active--;
 
   if (err) {
     if (!poisoned)
@@ -1455,6 +1810,7 @@ static int complete_atomic(request* r, const uint8_t* bytes, int err, int poison
       drain(w);
       found += repair(w, 0, cycle);
     }
+    found += block_maybe_search(w->block, cycle);
     return found;
   }
 
@@ -1495,6 +1851,7 @@ static int complete_atomic(request* r, const uint8_t* bytes, int err, int poison
     }
   }
   if (r->writes) vc_add_extra(&m.store_visible[r->cu], r->id);
+  found += block_maybe_search(w->block, cycle);
   return found;
 }
 
@@ -1587,6 +1944,11 @@ int rz_ref_final(long long cycle) {
     found += repair(w, 1, cycle);
   }
 
+  for (size_t i = 0; i < m.blocks.capacity; i++) {
+    block* b = m.blocks.values ? m.blocks.values[i] : NULL;
+    if (b && b->num_events != b->searched) found += block_search(b, cycle);
+  }
+
   for (deferred* item = m.deferred_list; item; item = item->next) m.unchecked_bytes++;
   return found;
 }
@@ -1659,11 +2021,18 @@ int rz_ref_rule_errors(int rule) {
 
 void rz_ref_report(void) {
   ensure_init();
+  m.blocks_untracked = 0;
+  for (size_t i = 0; i < m.blocks.capacity; i++) {
+    block* b = m.blocks.values ? m.blocks.values[i] : NULL;
+    if (b && b->mixed && b->untracked) m.blocks_untracked++;
+  }
   printf("rz_ref: %ld requests, %ld responses, %ld loads checked (%ld bytes), %ld atomics checked\n", m.requests,
          m.responses, m.loads_checked, m.bytes_checked, m.atomics_checked);
   printf("rz_ref: %ld acquires synchronized, %ld reads held for in-flight atomics, %ld bytes accepted unchecked, "
          "%ld history cuts, %ld mixed words\n",
          m.synchronized, m.deferred_checks, m.unchecked_bytes, m.truncations, m.mixed_words);
+  printf("rz_ref: %ld mixed blocks ordered with their stores (%ld searches), %ld blocks too long or cut to order\n",
+         m.blocks_ordered, m.block_searches, m.blocks_untracked);
   printf("rz_ref: %ld violations (err %ld, rule 1 %ld, rule 2 %ld, rule 3 %ld, usage %ld)\n", m.errors,
          m.kind_errors[KIND_ERR], m.kind_errors[KIND_RULE1], m.kind_errors[KIND_RULE2], m.kind_errors[KIND_RULE3],
          m.kind_errors[KIND_USAGE]);

@@ -582,6 +582,94 @@ static void counter_seen_by_plain_load(void) { counter_then_plain_load(7); }
 static void counter_stale_plain_load(void) { counter_then_plain_load(3); }
 
 // ---------------------------------------------------------------------------
+// Mixed blocks: atomics of both sizes and plain stores on the same bytes
+
+#define BLOCK 0x3000ULL
+
+static void mixed_sizes_lost_update(void) {
+  atomic(0, 0, 1, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  atomic(1, 0, 1, BLOCK, A_ADD, 0, 1, 0, RLX, AGENT);
+  answer_word(0, 1, 0);
+  answer_word(1, 1, 0);
+}
+
+static void mixed_store_lost_update(void) {
+  atomic(0, 0, 1, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  answer_word(0, 1, 0);
+  store(2, 0, 1, BLOCK, word_bytes(BLOCK, 8), 0x05);
+  answer(2, 1, 0);
+  atomic(0, 0, 2, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  atomic(1, 0, 1, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  answer_word(0, 2, 0x0505050505050505ULL);
+  answer_word(1, 1, 0x0505050505050505ULL);
+}
+
+// The 4-byte add is issued after the exchange has answered, so it must see
+// the exchange
+static void mixed_reordered_atomic(void) {
+  atomic(0, 0, 1, BLOCK, A_XCHG, 1, 0x11, 0, RLX, AGENT);
+  answer_word(0, 1, 0);
+  atomic(1, 0, 1, BLOCK, A_ADD, 0, 1, 0, RLX, AGENT);
+  answer_word(1, 1, 0);
+}
+
+// Rule 1 allows every value read here byte by byte, and only the order
+// finds that the second add went back past the exchange
+static void mixed_store_reordered_atomic(void) {
+  atomic(0, 0, 1, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  answer_word(0, 1, 0);
+  store(2, 0, 1, BLOCK, word_bytes(BLOCK, 8), 0x05);
+  answer(2, 1, 0);
+  atomic(1, 0, 1, BLOCK, A_XCHG, 1, 7, 0, RLX, AGENT);
+  answer_word(1, 1, 0x0505050505050505ULL);
+  atomic(0, 0, 2, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  answer_word(0, 2, 1);
+}
+
+static void mixed_sizes_legal(void) {
+  atomic(0, 0, 1, BLOCK, A_ADD, 1, 0x100000001ULL, 0, RLX, AGENT);
+  atomic(1, 0, 1, BLOCK, A_ADD, 0, 1, 0, RLX, AGENT);
+  answer_word(1, 1, 0);
+  answer_word(0, 1, 1);
+  atomic(2, 0, 1, BLOCK + 4, A_ADD, 0, 1, 0, RLX, AGENT);
+  answer_word(2, 1, 1);
+  atomic(3, 0, 1, BLOCK, A_LOAD, 1, 0, 0, RLX, AGENT);
+  answer_word(3, 1, 0x200000002ULL);
+  atomic(3, 0, 2, BLOCK + 4, A_CAS, 0, 9, 2, ACQ_REL, AGENT);
+  answer_word(3, 2, 2);
+  atomic(0, 0, 2, BLOCK, A_LOAD, 0, 0, 0, RLX, AGENT);
+  answer_word(0, 2, 2);
+}
+
+// A racing store lands between two adds, and a second store is never seen
+// by an atomic, which is legal because it may still sit in its CU's buffer
+static void mixed_racing_store_legal(void) {
+  atomic(0, 0, 1, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  store(1, 0, 1, BLOCK, word_bytes(BLOCK, 8), 0x05);
+  atomic(2, 0, 1, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  answer_word(0, 1, 0);
+  answer(1, 1, 0);
+  answer_word(2, 1, 0x0505050505050505ULL);
+  store(3, 0, 1, BLOCK + 4, word_bytes(BLOCK + 4, 4), 0x77);
+  answer(3, 1, 0);
+  atomic(0, 0, 2, BLOCK, A_LOAD, 1, 0, 0, RLX, AGENT);
+  answer_word(0, 2, 0x0505050505050506ULL);
+  atomic(2, 0, 2, BLOCK + 4, A_ADD, 0, 1, 0, RLX, AGENT);
+  answer_word(2, 2, 0x05050505ULL);
+}
+
+// A store that happens before an atomic must be in its past, so reading
+// around it is a reorder even though the store raced with others
+static void mixed_store_before_atomic_skipped(void) {
+  atomic(0, 0, 1, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  answer_word(0, 1, 0);
+  store(1, 0, 1, BLOCK, word_bytes(BLOCK, 4), 0x05);
+  answer(1, 1, 0);
+  atomic(1, 0, 2, BLOCK, A_ADD, 1, 1, 0, RLX, AGENT);
+  answer_word(1, 2, 1);
+}
+
+// ---------------------------------------------------------------------------
 // Generated histories
 //
 // A simple memory performs every request at one instant between its issue and
@@ -599,7 +687,7 @@ static int gen_seeds = 40;
 static int gen_steps = 6000;
 
 typedef struct gen_request {
-  int used, performed;
+  int used, performed, after_corrupt;
   int thread, tag, op, amo, size64, order;
   uint64_t addr, mask, operand, compare;
   uint8_t data[64], result[64];
@@ -617,7 +705,7 @@ typedef struct gen_cache {
 
 static struct {
   uint64_t state;
-  int cached, skip_invalidate;
+  int cached, skip_invalidate, mixed;
   gen_cache caches[GEN_THREADS / 2];
   uint8_t memory[GEN_LINES][64];
   gen_request slots[GEN_THREADS * GEN_PER_THREAD];
@@ -625,6 +713,11 @@ static struct {
   int acquire_outstanding[GEN_THREADS];
   int tag_busy[16][256];
   int corrupt_load_at, corrupt_atomic_at, drop_response_at;
+  int lose_atomic_at, stale_atomic_at, block_atomics, block_corrupted;
+  int corrupt_answered, corrupt_seen;
+  gen_request* corrupt_request;
+  uint64_t corrupt_bytes;
+  uint8_t block_before[64];
   int loads_answered, atomics_answered, answered;
 } gen;
 
@@ -645,6 +738,16 @@ static const struct {
     {GEN_BASE + 2 * 64 + 16, 0},
     {GEN_BASE + 2 * 64 + 20, 0},
     {GEN_BASE + 3 * 64 + 56, 1},
+};
+
+// Overlapping words of both sizes on bytes 0 to 15 of line 2, for the mixed
+// histories, where plain stores also write those bytes
+static const struct {
+  uint64_t addr;
+  int size64;
+} gen_mixed_words[] = {
+    {GEN_BASE + 2 * 64 + 0, 1}, {GEN_BASE + 2 * 64 + 0, 0},  {GEN_BASE + 2 * 64 + 4, 0},
+    {GEN_BASE + 2 * 64 + 8, 1}, {GEN_BASE + 2 * 64 + 12, 0},
 };
 
 static uint64_t gen_amo(int amo, int size64, uint64_t old, uint64_t operand, uint64_t compare) {
@@ -672,7 +775,15 @@ static uint64_t gen_amo(int amo, int size64, uint64_t old, uint64_t operand, uin
   }
 }
 
+// A store that lands on the corrupted bytes before a later atomic reads them
+// hides the corruption, so the mutation is armed again
+static void gen_store_lands(int index, uint64_t mask) {
+  if (!gen.mixed || index != 2 || !gen.block_corrupted || gen.corrupt_seen) return;
+  if (mask & gen.corrupt_bytes) gen.block_corrupted = gen.corrupt_answered = 0;
+}
+
 static void gen_drain(gen_cache* cache, int index) {
+  gen_store_lands(index, cache->wcb_mask[index]);
   for (int i = 0; i < 64; i++)
     if ((cache->wcb_mask[index] >> i) & 1) gen.memory[index][i] = cache->wcb[index][i];
   cache->wcb_mask[index] = 0;
@@ -730,6 +841,7 @@ static void gen_perform(gen_request* r) {
   } else if (r->op == LOAD) {
     memcpy(r->result, bytes, 64);
   } else if (r->op == STORE) {
+    gen_store_lands(index, r->mask);
     for (int i = 0; i < 64; i++)
       if ((r->mask >> i) & 1) bytes[i] = r->data[i];
   }
@@ -739,7 +851,34 @@ static void gen_perform(gen_request* r) {
     uint64_t old = 0;
     for (int k = 0; k < size; k++) old |= (uint64_t)bytes[offset + k] << (8 * k);
     uint64_t value = gen_amo(r->amo, r->size64, old, r->operand, r->compare);
-    for (int k = 0; k < size; k++) bytes[offset + k] = (uint8_t)(value >> (8 * k));
+    int write = 1;
+
+    // Mutations on the mixed line: skip the write of an atomic that changes
+    // its word, or perform one on the line as it was before the previous
+    // atomic there
+    if (gen.mixed && index == 2) {
+      gen.block_atomics++;
+      if (r->after_corrupt && !gen.corrupt_seen && ((gen.corrupt_bytes >> offset) & 1)) gen.corrupt_seen = 1;
+      uint64_t before = 0;
+      for (int k = 0; k < size; k++) before |= (uint64_t)gen.block_before[offset + k] << (8 * k);
+      if (!gen.block_corrupted && gen.lose_atomic_at >= 0 && gen.block_atomics >= gen.lose_atomic_at &&
+          value != old) {
+        write = 0;
+        gen.block_corrupted = 1;
+        gen.corrupt_request = r;
+        gen.corrupt_bytes = (size == 8 ? 0xffULL : 0xfULL) << offset;
+      } else if (!gen.block_corrupted && gen.stale_atomic_at >= 0 && gen.block_atomics >= gen.stale_atomic_at &&
+                 before != old) {
+        old = before;
+        value = gen_amo(r->amo, r->size64, old, r->operand, r->compare);
+        gen.block_corrupted = 1;
+        gen.corrupt_request = r;
+        gen.corrupt_bytes = (size == 8 ? 0xffULL : 0xfULL) << offset;
+      }
+      memcpy(gen.block_before, bytes, 64);
+    }
+    if (write)
+      for (int k = 0; k < size; k++) bytes[offset + k] = (uint8_t)(value >> (8 * k));
     for (int k = 0; k < size; k++) cache->l1[index][offset + k] = (uint8_t)(value >> (8 * k));
     for (int k = 0; k < 8; k++) r->result[k] = (uint8_t)(old >> (8 * k));
   }
@@ -754,6 +893,7 @@ static void gen_answer(gen_request* r) {
   memcpy(bytes, r->result, 64);
 
   gen.answered++;
+  if (r == gen.corrupt_request && gen.block_corrupted) gen.corrupt_answered = 1;
   if (r->op == LOAD) {
     gen.loads_answered++;
     int index = (int)((r->addr - GEN_BASE) / 64);
@@ -800,9 +940,11 @@ static void gen_issue(int thread) {
     r->op = STORE;
     int index = gen_random() % 3;
     index = index == 2 ? 3 : index;
+    if (gen.mixed && gen_random() % 2) index = 2;
     r->addr = GEN_BASE + 64 * (uint64_t)index;
     r->mask = ((uint64_t)gen_random() << 32 | gen_random()) & ((uint64_t)gen_random() << 32 | gen_random());
     if (index == 3) r->mask &= 0x00ffffffffffffffULL;
+    if (index == 2) r->mask &= gen_random() % 2 ? 0xffULL << (4 * (gen_random() % 3)) : 0xffffULL;
     for (int i = 0; i < 64; i++) r->data[i] = (uint8_t)(1 + gen_random() % 0x30);
   } else if (pick < 92) {
     int which = gen_random() % 5;
@@ -817,6 +959,14 @@ static void gen_issue(int thread) {
       r->operand = gen_random() % 4;
       r->compare = gen_random() % 4;
     }
+    if (gen.mixed) {
+      which = gen_random() % 5;
+      r->addr = gen_mixed_words[which].addr;
+      r->size64 = gen_mixed_words[which].size64;
+      r->amo = gen_random() % 9;
+      r->operand = gen_random() % 3;
+      r->compare = gen_random() % 3;
+    }
     r->order = gen_random() % 4;
   } else {
     r->op = FENCE;
@@ -824,6 +974,7 @@ static void gen_issue(int thread) {
   }
   if ((r->order & REL) && gen.outstanding[thread]) r->order &= ACQ;
 
+  r->after_corrupt = gen.corrupt_answered;
   issue(cu, wf, r->tag, r->op, r->addr, r->mask, r->data, r->amo, r->size64, r->operand, r->compare, r->order,
         (int)(gen_random() % 4));
   gen.tag_busy[cu][r->tag] = 1;
@@ -842,6 +993,10 @@ static void gen_run(uint64_t seed, int steps) {
   memset(gen.caches, 0, sizeof(gen.caches));
   gen.state = seed * 0x9e3779b97f4a7c15ULL + 1;
   gen.loads_answered = gen.atomics_answered = gen.answered = 0;
+  gen.block_atomics = gen.block_corrupted = 0;
+  gen.corrupt_answered = gen.corrupt_seen = 0;
+  gen.corrupt_request = NULL;
+  memset(gen.block_before, 0, sizeof(gen.block_before));
 
   for (int step = 0; step < steps; step++) {
     int slot = (int)(gen_random() % (GEN_THREADS * GEN_PER_THREAD));
@@ -875,6 +1030,7 @@ static void gen_run(uint64_t seed, int steps) {
 
 static void generated_legal_histories(void) {
   gen.corrupt_load_at = gen.corrupt_atomic_at = gen.drop_response_at = -1;
+  gen.lose_atomic_at = gen.stale_atomic_at = -1;
   for (uint64_t seed = (uint64_t)gen_first_seed; seed < (uint64_t)(gen_first_seed + gen_seeds); seed++) {
     gen_run(seed, gen_steps);
     if (rz_ref_errors()) {
@@ -924,6 +1080,57 @@ static void generated_dropped_response(void) {
   gen.corrupt_load_at = gen.corrupt_atomic_at = -1;
   gen_run(13, 6000);
 }
+
+static void gen_mixed_clear(void) {
+  gen.corrupt_load_at = gen.corrupt_atomic_at = gen.drop_response_at = -1;
+  gen.lose_atomic_at = gen.stale_atomic_at = -1;
+  gen.mixed = 1;
+}
+
+static void generated_mixed_histories(void) {
+  gen_mixed_clear();
+  for (int cached = 0; cached < 2 && !rz_ref_errors(); cached++) {
+    gen.cached = cached;
+    for (uint64_t seed = (uint64_t)gen_first_seed; seed < (uint64_t)(gen_first_seed + gen_seeds) && !rz_ref_errors();
+         seed++) {
+      gen_run(seed, gen_steps);
+      if (rz_ref_errors()) printf("  seed %llu%s\n", (unsigned long long)seed, cached ? " cached" : "");
+    }
+  }
+  gen.cached = 0;
+  gen.mixed = 0;
+}
+
+// Every seed must catch its mutation. The mutation lands on the first atomic
+// at or after the given count on the mixed line where it changes something,
+// and a run counts once an atomic issued after the mutated one's response
+// has read the bytes with no store landing on them in between.
+static void generated_mixed_mutation(int lose) {
+  int caught = 0, runs = 0;
+  for (uint64_t seed = 1; seed <= 8; seed++) {
+    gen_mixed_clear();
+    gen.cached = seed % 2;
+    if (lose)
+      gen.lose_atomic_at = 40 + (int)seed * 7;
+    else
+      gen.stale_atomic_at = 40 + (int)seed * 7;
+    returned = 0;
+    gen_run(seed, 3000);
+    if (!gen.corrupt_seen) continue;
+    runs++;
+    if (rz_ref_rule_errors(2) > 0)
+      caught++;
+    else
+      printf("  seed %llu: %s atomic not caught\n", (unsigned long long)seed, lose ? "lost" : "stale");
+  }
+  gen.cached = 0;
+  gen.mixed = 0;
+  expect(runs > 0 && caught == runs, "not every mutated history was caught");
+}
+
+static void generated_mixed_lost_atomic(void) { generated_mixed_mutation(1); }
+
+static void generated_mixed_stale_atomic(void) { generated_mixed_mutation(0); }
 
 // ---------------------------------------------------------------------------
 // Runner
@@ -986,6 +1193,16 @@ static const struct {
     {"generated_corrupt_load", generated_corrupt_load, FLAG_RULE1},
     {"generated_corrupt_atomic", generated_corrupt_atomic, FLAG_RULE2},
     {"generated_dropped_response", generated_dropped_response, FLAG_RULE3},
+    {"mixed_sizes_lost_update", mixed_sizes_lost_update, FLAG_RULE2},
+    {"mixed_store_lost_update", mixed_store_lost_update, FLAG_RULE2},
+    {"mixed_reordered_atomic", mixed_reordered_atomic, FLAG_RULE2},
+    {"mixed_store_reordered_atomic", mixed_store_reordered_atomic, FLAG_RULE2},
+    {"mixed_store_before_atomic_skipped", mixed_store_before_atomic_skipped, FLAG_RULE2},
+    {"mixed_sizes_legal", mixed_sizes_legal, MUST_PASS},
+    {"mixed_racing_store_legal", mixed_racing_store_legal, MUST_PASS},
+    {"generated_mixed_histories", generated_mixed_histories, MUST_PASS},
+    {"generated_mixed_lost_atomic", generated_mixed_lost_atomic, FLAG_RULE2},
+    {"generated_mixed_stale_atomic", generated_mixed_stale_atomic, FLAG_RULE2},
 };
 
 int main(int argc, char** argv) {
