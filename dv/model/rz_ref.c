@@ -740,6 +740,12 @@ static int resolve_write(request* writer, long long cycle) {
       link = &item->next;
       continue;
     }
+
+    // A value cut from the byte's history stays acceptable here too
+    if (!matched && hist_was_dropped(&line_get(byte_addr)->bytes[byte_addr & (LINE_BYTES - 1)], item->seen)) {
+      matched = 1;
+      m.unchecked_bytes++;
+    }
     if (!matched && !item->reader->reported) {
       char text[160], other[160];
       item->reader->reported = 1;
