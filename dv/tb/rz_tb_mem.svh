@@ -77,6 +77,10 @@ class rz_tb_mem;
   bit trace;
   longint reads_done;
   longint writes_accepted;
+
+  // Per-line AXI counts, taken at the AR and AW handshakes
+  int line_reads[longint unsigned];
+  int line_writes[longint unsigned];
   rz_tb_axi_err_t errors[$];
 
   function new(virtual rz_tb_if vif);
@@ -119,6 +123,16 @@ class rz_tb_mem;
     rz_ref_poison_line(ref_line_addr(line));
   endfunction
 
+  function int reads_of(longint unsigned addr);
+    longint unsigned line = line_of(addr);
+    return line_reads.exists(line) ? line_reads[line] : 0;
+  endfunction
+
+  function int writes_of(longint unsigned addr);
+    longint unsigned line = line_of(addr);
+    return line_writes.exists(line) ? line_writes[line] : 0;
+  endfunction
+
   function void poison_write(longint unsigned addr);
     touch(addr);
     wr_poison[line_of(addr)] = 1'b1;
@@ -129,6 +143,8 @@ class rz_tb_mem;
     longint unsigned keys[$];
     foreach (ports[p]) ports[p].clear();
     wr_pending.delete();
+    line_reads.delete();
+    line_writes.delete();
     rd_poison.delete();
     wr_poison.delete();
     foreach (lines[line]) keys.push_back(line);
@@ -215,6 +231,7 @@ class rz_tb_mem;
         if (trace) tb_note($sformatf("port %0d AW 0x%010h id %0d", p, req.aw.addr, req.aw.id));
         port.aw_line.push_back(line);
         port.aw_id.push_back(int'(req.aw.id));
+        line_writes[line] = line_writes.exists(line) ? line_writes[line] + 1 : 1;
         if (wr_pending.exists(line)) wr_pending[line]++;
         else wr_pending[line] = 1;
         writes_accepted++;
@@ -276,6 +293,7 @@ class rz_tb_mem;
         if (trace) tb_note($sformatf("port %0d AR 0x%010h id %0d", p, req.ar.addr, req.ar.id));
         port.reads.push_back(rd);
         port.rd_busy[rd.id] = 1'b1;
+        line_reads[rd.line] = line_reads.exists(rd.line) ? line_reads[rd.line] + 1 : 1;
       end
 
       // R

@@ -145,6 +145,12 @@ class rz_tb_tests;
       "reset_mid": test_reset_mid();
       "dr11_throughput": test_dr11();
       "dr13_readthrough": test_dr13();
+      "sys_mixed_words": test_sys_mixed_words();
+      "l2_hit_random": test_l2_hit_random();
+      "partial_line_read": test_partial_line_read();
+      "sys_axi_errors": test_sys_axi_errors();
+      "sys_mp_memory": test_sys_mp_memory();
+      "reset_sys": test_reset_sys();
       default: env.fail_now($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -710,4 +716,6 @@ class rz_tb_tests;
              real'(env.mem.writes_accepted - writes_before) / real'(cycles));
     foreach (env.cus[c]) env.cus[c].idle_pct = arg_int("idle_pct", 15);
   endtask
+
+`include "rz_tb_sys.svh"
 endclass
