@@ -150,8 +150,9 @@ the model reports a lost or reordered atomic under rule 2.
 The search runs when no atomic on the block is in flight and its history has
 doubled since the previous search, and once more in ``rz_ref_final``. It
 places an atomic that leaves the bytes unchanged at once, tries the other
-atomics before the stores, and remembers dead ends by the set of placed
-events and the bytes. A block that has no order is reported once, with the
+atomics in the order of their responses, then stores that let a waiting
+atomic read its value, then the remaining stores, and it remembers dead ends
+by the set of placed events and the bytes. A block that has no order is reported once, with the
 end of the longest order found and the atomics that cannot follow it.
 
 The atomics of a mixed word are also judged byte by byte like loads, and
@@ -234,8 +235,12 @@ that grows past 64 writes is cut to 32, and the values cut off are accepted
 from then on for that byte. The report counts these cuts and the bytes accepted unchecked.
 
 A chain keeps at most 1,024 entries, and its search for an order stops after
-two million steps, which is reported as a lost update. The same step limit
-applies to the search of a mixed block. A block keeps at most 2,048 events.
+two million steps, which is reported as a lost update. The search of a
+mixed block stops after one million steps and is reported the same way,
+with "within the search limit" in the message. Many racing stores with
+partial masks can make it run out on legal histories, so such a report
+needs a closer look before it is taken as a design fault. A block keeps at
+most 2,048 events.
 Past that, and when a byte history of the block was cut before its first
 atomic, the block is left unordered, and the report counts such mixed
 blocks. ``rz_ref_word_value`` and ``rz_ref_check_line`` do not give or check

@@ -41,6 +41,7 @@ enum { KIND_ERR, KIND_RULE1, KIND_RULE2, KIND_RULE3, KIND_USAGE, NUM_KINDS };
 #define HB_WINDOW 512
 #define BLOCK_CAP 2048
 #define BLOCK_FIRST_SEARCH 32
+#define BLOCK_BUDGET 1000000
 
 // ---------------------------------------------------------------------------
 // Vector clocks
@@ -866,6 +867,8 @@ typedef struct order_search {
   uint64_t placed_hash;
   uint64_t* dead;
   size_t dead_capacity;
+  int first_free;
+  int** ready;
   long budget;
 } order_search;
 
@@ -916,7 +919,7 @@ static int changes_state(const order_search* s, const request* r) {
 
 static int dead_lookup(const order_search* s, uint64_t key) {
   size_t slot = (size_t)key & (s->dead_capacity - 1);
-  while (s->dead[slot]) {
+  for (int probes = 0; probes < 64 && s->dead[slot]; probes++) {
     if (s->dead[slot] == key) return 1;
     slot = (slot + 1) & (s->dead_capacity - 1);
   }
@@ -937,6 +940,7 @@ static void place(order_search* s, int i, uint8_t* saved) {
   for (int k = 0; k < 8; k++)
     if ((mask >> k) & 1) s->state[k] = bytes[k];
   s->used[i] = 1;
+  while (s->first_free < s->count && s->used[s->first_free]) s->first_free++;
   s->placed_hash ^= s->keys[i];
   for (int k = 0; k < s->num_after[i]; k++) s->pending_before[s->after[i][k]]--;
 }
@@ -944,8 +948,28 @@ static void place(order_search* s, int i, uint8_t* saved) {
 static void unplace(order_search* s, int i, const uint8_t* saved) {
   memcpy(s->state, saved, 8);
   s->used[i] = 0;
+  if (i < s->first_free) s->first_free = i;
   s->placed_hash ^= s->keys[i];
   for (int k = 0; k < s->num_after[i]; k++) s->pending_before[s->after[i][k]]++;
+}
+
+// Whether placing store i lets an atomic that is otherwise ready read the
+// bytes it expects
+static int enables_atomic(order_search* s, int i, int end) {
+  uint8_t saved[8], bytes[8];
+  int mask = event_effect(s, s->items[i], bytes);
+  int found = 0;
+  memcpy(saved, s->state, 8);
+  for (int k = 0; k < 8; k++)
+    if ((mask >> k) & 1) s->state[k] = bytes[k];
+  for (int j = s->first_free; j < end && !found; j++) {
+    request* x = s->items[j];
+    if (j == i || s->used[j] || x->op != OP_ATOMIC) continue;
+    if (s->pending_before[j] > (vc_has(&x->clock, s->items[i]) ? 1 : 0)) continue;
+    found = reads_state(s, x);
+  }
+  memcpy(s->state, saved, 8);
+  return found;
 }
 
 static int order_step(order_search* s, int depth) {
@@ -960,10 +984,18 @@ static int order_step(order_search* s, int depth) {
 
   uint8_t saved[8];
 
+  // Items are sorted by request, and nothing issued after the response of
+  // an unplaced atomic can come next, which bounds every scan below
+  int end = s->first_free;
+  uint32_t bound = UINT32_MAX;
+  for (; end < s->count && s->items[end]->id < bound; end++)
+    if (!s->used[end] && s->items[end]->op == OP_ATOMIC && s->items[end]->resp_seq < bound)
+      bound = s->items[end]->resp_seq;
+
   // An atomic that leaves the bytes as they are can go first without loss of
   // generality, so it is placed without trying the others. A store cannot,
   // because later it may put back bytes that others changed in between.
-  for (int i = 0; i < s->count; i++) {
+  for (int i = s->first_free; i < end; i++) {
     request* x = s->items[i];
     if (s->used[i] || s->pending_before[i] || x->op != OP_ATOMIC || !reads_state(s, x) || changes_state(s, x))
       continue;
@@ -975,12 +1007,36 @@ static int order_step(order_search* s, int depth) {
     return found;
   }
 
-  // Atomics before stores, since a store is seldom needed early
-  for (int pass = 0; pass < 2; pass++)
-    for (int i = 0; i < s->count; i++) {
+  // Atomics first, in the order of their responses, which is close to the
+  // order the banks performed them in. Then stores that let a waiting atomic
+  // read its value, then the other stores.
+  int num_ready = 0;
+  if (!s->ready[depth]) s->ready[depth] = xcalloc((size_t)s->count + 1, sizeof(int));
+  for (int i = s->first_free; i < end; i++) {
+    request* x = s->items[i];
+    if (s->used[i] || s->pending_before[i] || x->op != OP_ATOMIC || !reads_state(s, x)) continue;
+    int k = num_ready++;
+    while (k > 0 && s->items[s->ready[depth][k - 1]]->resp_seq > x->resp_seq) {
+      s->ready[depth][k] = s->ready[depth][k - 1];
+      k--;
+    }
+    s->ready[depth][k] = i;
+  }
+  for (int k = 0; k < num_ready; k++) {
+    int i = s->ready[depth][k];
+    place(s, i, saved);
+    s->order[depth] = i;
+    int found = order_step(s, depth + 1);
+    unplace(s, i, saved);
+    if (found) return 1;
+    if (s->budget < 0) return 0;
+  }
+  for (int pass = 1; pass < 3; pass++)
+    for (int i = s->first_free; i < end; i++) {
       request* x = s->items[i];
       if (s->used[i] || s->pending_before[i] || (x->op == OP_ATOMIC) != (pass == 0)) continue;
       if (!reads_state(s, x)) continue;
+      if (pass > 0 && enables_atomic(s, i, end) != (pass == 1)) continue;
       place(s, i, saved);
       s->order[depth] = i;
       int found = order_step(s, depth + 1);
@@ -1054,9 +1110,10 @@ static int block_search(block* b, long long cycle) {
   s.order = xcalloc((size_t)n + 1, sizeof(int));
   s.best_order = xcalloc((size_t)n + 1, sizeof(int));
   s.keys = xcalloc((size_t)n + 1, sizeof(uint64_t));
+  s.ready = xcalloc((size_t)n + 1, sizeof(int*));
   s.dead_capacity = 1 << 16;
   s.dead = xcalloc(s.dead_capacity, sizeof(uint64_t));
-  s.budget = SEARCH_BUDGET;
+  s.budget = BLOCK_BUDGET;
   memcpy(s.state, b->start, 8);
 
   int* scratch_after = xcalloc((size_t)n + 1, sizeof(int));
@@ -1083,6 +1140,8 @@ static int block_search(block* b, long long cycle) {
     report_block(&s, cycle);
   }
 
+  for (int i = 0; i <= n; i++) free(s.ready[i]);
+  free(s.ready);
   for (int i = 0; i < n; i++) free(s.after[i]);
   free(s.after);
   free(s.items);
