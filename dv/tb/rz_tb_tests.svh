@@ -151,6 +151,12 @@ class rz_tb_tests;
       "dr11_throughput": test_dr11();
       "dr13_readthrough": test_dr13();
       "maint_traffic": test_maint_traffic();
+      "sys_mixed_words": test_sys_mixed_words();
+      "l2_hit_random": test_l2_hit_random();
+      "partial_line_read": test_partial_line_read();
+      "sys_axi_errors": test_sys_axi_errors();
+      "sys_mp_memory": test_sys_mp_memory();
+      "reset_sys": test_reset_sys();
       default: env.fail_now($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -827,4 +833,6 @@ class rz_tb_tests;
     wait (traffic_done);
     $display("maint flush_cycles %0d invalidate_cycles %0d", worst[0], worst[1]);
   endtask
+
+`include "rz_tb_sys.svh"
 endclass
