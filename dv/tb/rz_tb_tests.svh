@@ -145,7 +145,11 @@ class rz_tb_tests;
       "reset_mid": test_reset_mid();
       "dr11_throughput": test_dr11();
       "dr13_readthrough": test_dr13();
-      default: env.fail_now($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        promo_dispatch(name, found);
+        if (!found) env.fail_now($sformatf("unknown test %s", name));
+      end
     endcase
     env.finish();
   endtask
@@ -156,6 +160,7 @@ class rz_tb_tests;
     traffic.waves_per_cu = arg_int("waves", 4);
     traffic.max_outstanding = arg_int("outstanding", 8);
     traffic.pct_system = arg_int("system_pct", 6);
+    traffic.pct_wg_shared = arg_int("wg_shared_pct", 0);
     traffic.amo_enable = 9'(arg_int("amo_enable", 'h1FF));
     traffic.make_footprint(arg_str("footprint", footprint_default));
     return traffic;
@@ -710,4 +715,6 @@ class rz_tb_tests;
              real'(env.mem.writes_accepted - writes_before) / real'(cycles));
     foreach (env.cus[c]) env.cus[c].idle_pct = arg_int("idle_pct", 15);
   endtask
+
+  `include "rz_tb_promo.svh"
 endclass
