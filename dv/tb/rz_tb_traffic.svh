@@ -17,6 +17,7 @@ class rz_tb_traffic;
   int pct_burst = 4;
   int pct_private = 15;
   int pct_system = 6;
+  int pct_wg_shared = 0;
   int gap_pct = 45;
   bit [8:0] amo_enable = '1;
 
@@ -121,7 +122,8 @@ class rz_tb_traffic;
     endcase
   endfunction
 
-  // wg scope only on the CU's own lines, so no wg synchronization crosses CUs
+  // wg scope on shared words only with pct_wg_shared, so by default no wg
+  // synchronization crosses CUs
   function rz_tb_txn random_atomic(int cu, int order);
     bit private_word = rng_pct(30);
     longint unsigned line = private_word ? private_lines[cu][rng_below(private_lines[cu].size())]
@@ -133,7 +135,8 @@ class rz_tb_traffic;
     int scope;
     while (!amo_enable[amo]) amo = int'(rng_below(9));
     if (private_word) scope = rng_pct(pct_system) ? RZ_SCOPE_SYSTEM : rng_pct(55) ? RZ_SCOPE_WG : RZ_SCOPE_AGENT;
-    else scope = rng_pct(pct_system) ? RZ_SCOPE_SYSTEM : RZ_SCOPE_AGENT;
+    else scope = rng_pct(pct_system) ? RZ_SCOPE_SYSTEM :
+                 rng_pct(pct_wg_shared) ? RZ_SCOPE_WG : RZ_SCOPE_AGENT;
     return make_atomic(amo, order, scope, addr, size64, pick_operand(size64),
                        pick_compare(addr, size64));
   endfunction
@@ -161,7 +164,7 @@ class rz_tb_traffic;
       if (env.epoch != my_epoch) return;
     end
     t = random_atomic(cu, rng_pct(50) ? RZ_ORD_RELEASE : RZ_ORD_ACQ_REL);
-    if (t.req.scope == RZ_SCOPE_WG) t.req.scope = RZ_SCOPE_AGENT;
+    if (t.req.scope == RZ_SCOPE_WG && pct_wg_shared == 0) t.req.scope = RZ_SCOPE_AGENT;
     env.wave_op(cu, wf, t);
   endtask
 
