@@ -52,7 +52,7 @@ Findings of the first review
      - high
      - Detector entries keep a writer mask. Only a hit with writer mask {X}
        skips the invalidate.
-     - open: needs the detector
+     - ``promo_dr4_barrier`` (top)
    * - DR5
      - Invalidate-all clears the detector after draining Y. Y then stores and
        wg-releases F, and X's acquire of F is not promoted.
@@ -65,8 +65,8 @@ Findings of the first review
        drain-done misses C.
      - high
      - A command that arrives after the snapshot waits for the next drain.
-     - ``dr6`` (L1 unit), ``make model`` (message model, scenario 5). Top-level
-       test open: needs the detector
+     - ``dr6`` (L1 unit), ``make model`` (message model, scenario 5),
+       ``promo_dr6_two_banks`` (top)
    * - DR7
      - Y stores W=0 into its WCB, a relaxed atomic add to W runs at the L2 on
        the old value, and the WCB line later overwrites the sum.
@@ -85,8 +85,8 @@ Findings of the first review
        leaves, so 16 dirty lines in one bank miss the promotion budget.
      - medium
      - Drain lines also use the normal lane when it holds only drain traffic.
-     - ``dr9`` and ``lane_behind`` (L1 unit). Latency measurement open: needs
-       the detector
+     - ``dr9`` and ``lane_behind`` (L1 unit), ``promo_latency`` (top, 16x8,
+       fails above 48 cycles plus 4 per dirty line)
    * - DR10
      - A drain line queued behind the releaser's own load miss to the same
        line is acknowledged only after the fill, about 230 cycles.
@@ -105,8 +105,9 @@ Findings of the first review
        than eight relaxed atomics.
      - medium
      - ``sync_slots`` defaults to 4. The loaded case is reported as a figure.
-     - ``sync_slots`` (L1 unit, the limit). Latency figure open: needs the
-       detector
+     - ``sync_slots`` (L1 unit, the limit), ``promo_acquire_latency`` (top,
+       fails when an unpromoted acquire takes longer than a relaxed atomic,
+       and prints the loaded figure)
    * - DR13
      - A write-back queue that holds entries until B allows 0.08 lines per
        cycle against 0.5 needed.
@@ -135,8 +136,9 @@ Findings of the first review
      - high
      - A refused CU is owed an MSHR and freed MSHRs go round-robin to owed
        CUs first.
-     - ``mshr_full`` (bank unit, finishing only, no wait bound measured).
-       Top-level test open: needs the detector
+     - ``mshr_full`` (bank unit, finishing only, no wait bound measured),
+       ``promo_drain_mshr_full`` (top, a promotion with every MSHR of the bank
+       busy, bounded by the watchdog)
    * - DR17
      - An invalidate walk drops a partial line whose fill is in flight, and
        the fill then returns memory data without the dirty bytes.
@@ -150,7 +152,7 @@ Findings of the first review
      - high
      - An acquire fence goes to every bank and waits for every pending CU in
        each slice.
-     - open: needs the detector
+     - ``promo_dr18_fence`` (top)
 
 Findings of the second review
 -----------------------------
@@ -178,7 +180,7 @@ rather than by reading.
        uses both halves, and a half that an allocating write did not touch
        starts with every CU in its writer mask.
      - ``make model`` (message model, scenario 2), ``promo_shared_word_mask``
-       case, which waits for the detector
+       (top)
    * - DR20
      - Relaxed system-scope atomics stay in the L2. A host polling memory never
        sees a flag stored that way, and a poll loop never sees the host's
@@ -197,7 +199,7 @@ rather than by reading.
      - A release never clears a pending bit. Only a completed drain that
        covers every processed release of that CU does.
      - ``make model`` (message model, scenario 3),
-       ``promo_agent_release_pending`` case, which waits for the detector
+       ``promo_agent_release_pending`` (top)
    * - DR22
      - A store joins the target list of a miss allocated before an invalidate
        walk and is acknowledged. The miss becomes no-install and the store's
@@ -216,8 +218,8 @@ rather than by reading.
      - A per-CU seen bit per entry half, set when that CU's flagged response
        leaves with no other writer since, and cleared by another CU's write.
        While it is set the invalidate flag is left off.
-     - ``make model`` (message model, scenario 8). Top-level test open: needs
-       the detector
+     - ``make model`` (message model, scenario 8), ``promo_own_acquire``
+       (top, the second acq_rel add keeps the L1 valid)
    * - DR24
      - The detector is read in the tag stage and written in the data stage, and
        the plan names no stall or bypass between them. A release and an
@@ -227,7 +229,7 @@ rather than by reading.
      - The tag-stage read takes the data-stage write of the same set by
        bypass in the same cycle.
      - ``make model`` (pipeline model, scenario 1),
-       ``promo_detector_back_to_back`` case, which waits for the detector
+       ``promo_detector_back_to_back`` (top)
    * - DR25
      - A refused atomic leaves a gap in a stream of same-line atomics. If
        forwarding only covers the access just ahead, the next atomic reads
@@ -236,4 +238,4 @@ rather than by reading.
      - An atomic in the tag stage goes on behind older same-line atomics in
        any later stage, taking the newest line by bypass.
      - ``make model`` (pipeline model, scenario 1),
-       ``promo_atomic_refused_gap`` case
+       ``promo_atomic_refused_gap`` (top)

@@ -95,10 +95,6 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
 
 ## Known issues
 
-- The scope-mismatch detector is not wired into the banks, so cross-CU
-  synchronization at workgroup scope is not promoted and reads stale data. Tests `known_wg_mp`,
-  `promo_shared_word_mask`, `promo_agent_release_pending` and
-  `promo_detector_back_to_back` fail for this reason and are marked known.
 - A walk has no bound on its wait for a way whose line keeps getting a new
   MSHR, and a system atomic retries while an MSHR for its line is active.
   Neither was seen in the tests.
