@@ -72,11 +72,11 @@ control block, all on one clock.
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
 | Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
-| Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 4x2 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
-| same, spread over both banks, 4x2 | at most 112 cycles | 60 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 4x2 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
-| Acquire that needs no promotion, against a relaxed atomic to the same bank, 4x2 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
-| Eight acquires at once from one CU, against eight relaxed atomics, 4x2 | reported only | 36 against 30 cycles | `make test-top`, test `promo_acquire_latency` |
+| Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
+| same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
+| Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
+| Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
+| Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
 
 ## Using it
 
@@ -118,10 +118,6 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
   uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
   bank only 0.4 flits per cycle, because a CU's next head waits for the
   previous one's commit.
-- The promotion latency targets apply at 16x8, but the promotion figures
-  above come from the 4x2 build. The 16x8 runs of `promo_latency`,
-  `promo_acquire_latency` and `rand_wg_16x8` are in the test list and have
-  not been run yet.
 - The design has not been synthesized or timed. Coverage and formal runs are
   not set up yet.
 - The reference model stops ordering a word's atomics once the word also
