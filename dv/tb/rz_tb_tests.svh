@@ -157,7 +157,11 @@ class rz_tb_tests;
       "sys_axi_errors": test_sys_axi_errors();
       "sys_mp_memory": test_sys_mp_memory();
       "reset_sys": test_reset_sys();
-      default: env.fail_now($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        promo_dispatch(name, found);
+        if (!found) env.fail_now($sformatf("unknown test %s", name));
+      end
     endcase
     env.finish();
   endtask
@@ -168,6 +172,7 @@ class rz_tb_tests;
     traffic.waves_per_cu = arg_int("waves", 4);
     traffic.max_outstanding = arg_int("outstanding", 8);
     traffic.pct_system = arg_int("system_pct", 6);
+    traffic.pct_wg_shared = arg_int("wg_shared_pct", 0);
     traffic.amo_enable = 9'(arg_int("amo_enable", 'h1FF));
     traffic.make_footprint(arg_str("footprint", footprint_default));
     return traffic;
@@ -835,4 +840,5 @@ class rz_tb_tests;
   endtask
 
 `include "rz_tb_sys.svh"
+`include "rz_tb_promo.svh"
 endclass

@@ -75,6 +75,11 @@ control block, all on one clock.
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
 | Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
+| Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
+| same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
+| Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
+| Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
+| Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
 
 ## Using it
 
@@ -98,10 +103,6 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
 
 ## Known issues
 
-- The scope-mismatch detector is not wired into the banks, so cross-CU
-  synchronization at workgroup scope is not promoted and reads stale data. Tests `known_wg_mp`,
-  `promo_shared_word_mask`, `promo_agent_release_pending` and
-  `promo_detector_back_to_back` fail for this reason and are marked known.
 - A walk has no bound on its wait for a way whose line keeps getting a new
   MSHR, and a system atomic retries while an MSHR for its line is active.
   Neither was seen in the tests.
