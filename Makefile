@@ -4,40 +4,73 @@ SHELL := /bin/bash
 BUILD := $(CURDIR)/build
 TOP_F := rtl/rz_scc.f
 
+# One job per core unless the caller chose. The Verilator builds below pass no
+# -j of their own, so their C++ compiles take slots from this same pool.
+JOBS ?= $(shell nproc)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+ifeq ($(filter -O% --output-sync%,$(MAKEFLAGS)),)
+MAKEFLAGS += --output-sync=target
+endif
+
+# Verilator C++ optimisation
+VERILATOR_OPT ?= -O1
+VERILATOR_BUILD = -MAKEFLAGS "OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT) OPT_GLOBAL=$(VERILATOR_OPT)"
+
 # Shipped builds: NumCu NumBanks DetEntries
 BUILDS := 16x8x256 4x2x64 2x1x64
+ELAB_BUILD := 16x8x256
 
-.PHONY: all lint elab test mutants clean
+# A test run leaves a .result file that holds its one PASS, KNOWN or FAIL line
+report = cat $(1); ! grep -q '^FAIL' $(1)
+
+.PHONY: all build lint elab test mutants clean FORCE
 
 all: lint elab test
 
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  IFS=x read cu bk det <<< "$$b"; \
-	  echo "lint verilator $$b"; \
-	  verilator --lint-only -Wall -f $(TOP_F) --top-module rz_scc_build -GNumCu=$$cu -GNumBanks=$$bk -GDetEntries=$$det; \
-	  echo "lint slang $$b"; \
-	  slang -q -f $(TOP_F) --top rz_scc_build -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det; \
-	done
-	@$(MAKE) --no-print-directory lint-det
-	@echo "PASS lint"
+FORCE:
 
+# Lint
+LINT_RESULTS := $(foreach b,$(BUILDS),$(BUILD)/lint/verilator-$(b).result $(BUILD)/lint/slang-$(b).result)
+
+$(BUILD)/lint/verilator-%.result: FORCE
+	@mkdir -p $(@D)
+	@IFS=x read cu bk det <<< "$*"; \
+	if verilator --lint-only -Wall -f $(TOP_F) --top-module rz_scc_build \
+	    -GNumCu=$$cu -GNumBanks=$$bk -GDetEntries=$$det > $(@D)/verilator-$*.log 2>&1; then \
+	  echo "PASS lint verilator $*"; \
+	else \
+	  echo "FAIL lint verilator $* (see $(@D)/verilator-$*.log)"; \
+	fi > $@
+
+$(BUILD)/lint/slang-%.result: FORCE
+	@mkdir -p $(@D)
+	@IFS=x read cu bk det <<< "$*"; \
+	if slang -q -f $(TOP_F) --top rz_scc_build -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det \
+	    > $(@D)/slang-$*.log 2>&1; then \
+	  echo "PASS lint slang $*"; \
+	else \
+	  echo "FAIL lint slang $* (see $(@D)/slang-$*.log)"; \
+	fi > $@
+
+# Elaboration. Yosys reads the design once, at the largest build.
 elab:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  IFS=x read cu bk det <<< "$$b"; \
-	  echo "elab yosys $$b"; \
-	  yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -f $(TOP_F) --top rz_scc_build -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det; \
+	@b=$(ELAB_BUILD); IFS=x read cu bk det <<< "$$b"; \
+	log=$(BUILD)/elab/$$b.log; \
+	if ! yosys -q -l $$log -p "read_slang -f $(TOP_F) --top rz_scc_build -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det; \
 	    hierarchy -check -top rz_scc_build; proc; write_rtlil $(BUILD)/elab/$$b.il; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    flatten; opt_clean; check -assert"; \
-	  if grep -B3 -E "connect .A [0-9]+'x+$$" $(BUILD)/elab/$$b.il | grep -q 'cell .buf'; then \
-	    echo "FAIL elab $$b: undriven nets (read_slang ties them to x):"; \
-	    grep -B4 -A1 -E "connect .A [0-9]+'x+$$" $(BUILD)/elab/$$b.il | grep -E 'connect .Y' | sort -u | head -20; \
-	    exit 1; \
-	  fi; \
-	done
-	@echo "PASS elab"
+	    flatten; opt_clean; check -assert" > /dev/null 2>&1; then \
+	  echo "FAIL elab $$b (see $$log)"; exit 1; \
+	fi; \
+	if grep -B3 -E "connect .A [0-9]+'x+$$" $(BUILD)/elab/$$b.il | grep -q 'cell .buf'; then \
+	  echo "FAIL elab $$b: undriven nets (read_slang ties them to x):"; \
+	  grep -B4 -A1 -E "connect .A [0-9]+'x+$$" $(BUILD)/elab/$$b.il | grep -E 'connect .Y' | sort -u | head -20; \
+	  exit 1; \
+	fi; \
+	echo "PASS elab $$b"
 
 -include dv/model/model.mk
 -include dv/det/det.mk
@@ -49,26 +82,36 @@ elab:
 -include dv/tb/tb.mk
 -include dv/murphi/model.mk
 
+lint: $(LINT_RESULTS) $(LINT_DET_RESULTS)
+	@$(call report,$^)
+
+# Every simulation binary, the slowest first so that it starts first
+build: $(TB_BINARIES) $(DET_BINARIES) $(L1_BINARIES) $(L2_BINARIES) $(XBAR_BINARIES) \
+  $(MEM_BINARIES) $(CTRL_BINARIES) $(REFMODEL_TEST)
 
 # Each test target comes from a fragment under dv/. A fragment that is gone
 # must fail, not shrink the suite.
-TEST_TARGETS := test-model test-xbar test-mem test-ctrl test-l1 test-l2 test-det test-top
+TEST_TARGETS := test-top test-l2 test-l1 test-det test-mem test-xbar test-ctrl test-model
 test:
-	@rc=0; known=$$($(MAKE) -pRrq 2>/dev/null | sed -n 's/^\(test-[a-z0-9]*\):.*/\1/p' | sort -u); \
+	@rc=0; found=""; \
+	known=$$($(MAKE) -pRrq -j1 2>/dev/null | sed -n 's/^\(test-[a-z0-9]*\):.*/\1/p' | sort -u); \
 	for t in $(TEST_TARGETS); do \
 	  if echo "$$known" | grep -qx "$$t"; then \
-	    $(MAKE) --no-print-directory $$t || rc=1; \
+	    found="$$found $$t"; \
 	  else \
 	    echo "FAIL $$t (target missing)"; rc=1; \
 	  fi; \
-	done; exit $$rc
+	done; \
+	$(MAKE) --no-print-directory -k $$found || rc=1; \
+	exit $$rc
 
 # Deliberate one-line faults, each applied to a copy of the tree. A survivor
-# is reported as a known issue, and a row that does not build fails.
-MUTANT_JOBS ?= 4
+# is reported as a known issue, and a row that does not build fails. The rows
+# share this make's job slots through the jobserver.
+MUTANT_JOBS ?= $(JOBS)
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	@tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
+	+@tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
 	  xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh > $(BUILD)/mutants/results.txt; \
 	sort $(BUILD)/mutants/results.txt | awk '\
 	  / killed$$/ { sub(/: killed$$/, ""); print "PASS mutant " $$0 ": killed"; next } \

@@ -3,21 +3,26 @@
 CTRL_BUILD := $(CURDIR)/build/ctrl
 CTRL_SRC := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/ctrl/rz_ctrl.sv dv/ctrl/tb_rz_ctrl.sv \
   dv/ctrl/rz_ctrl_test.c)
+CTRL_BINARIES := $(CTRL_BUILD)/Vtb_rz_ctrl
+CTRL_RESULTS := $(CTRL_BUILD)/regs.1.result
 
 .PHONY: test-ctrl
 
 $(CTRL_BUILD)/Vtb_rz_ctrl: $(CTRL_SRC) $(CURDIR)/sw/rz_scc_regs.h $(CURDIR)/dv/ctrl/ctrl.mk
 	@mkdir -p $(CTRL_BUILD)
-	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	+@verilator --binary --timing --assert --timescale 1ns/1ps $(VERILATOR_BUILD) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_rz_ctrl --Mdir $(CTRL_BUILD) -o Vtb_rz_ctrl -CFLAGS -I$(CURDIR) \
 	  $(CTRL_SRC) > $(CTRL_BUILD)/build.log 2>&1 \
 	  || { echo "FAIL ctrl build (see $(CTRL_BUILD)/build.log)"; exit 1; }
 
-test-ctrl: $(CTRL_BUILD)/Vtb_rz_ctrl
+$(CTRL_RESULTS): $(CTRL_BUILD)/Vtb_rz_ctrl FORCE
 	@log=$(CTRL_BUILD)/regs.log; \
-	$(CTRL_BUILD)/Vtb_rz_ctrl +verilator+rand+reset+2 +verilator+seed+1 > $$log 2>&1; status=$$?; \
-	if [ $$status = 0 ] && grep -q "^PASS ctrl/regs " $$log; then \
+	if $(CTRL_BUILD)/Vtb_rz_ctrl +verilator+rand+reset+2 +verilator+seed+1 > $$log 2>&1 \
+	    && grep -q "^PASS ctrl/regs " $$log; then \
 	  grep "^PASS ctrl/regs " $$log; \
 	else \
-	  echo "FAIL ctrl/regs (see $$log)"; exit 1; \
-	fi
+	  echo "FAIL ctrl/regs (see $$log)"; \
+	fi > $@
+
+test-ctrl: $(CTRL_RESULTS)
+	@$(call report,$^)

@@ -13,44 +13,52 @@ DET_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_ram_1r1w.sv
 DET_TB := $(CURDIR)/dv/det/tb_rz_scope_detector.sv
 DET_TB_INC := $(CURDIR)/dv/det/tb_rz_scope_detector_tests.svh
 
+# Directed tests run on the builds with four CUs or more, random traffic on all
+det_tests = $(if $(filter 1 2 3,$(firstword $(subst x, ,$(1)))),,$(addsuffix .1,$(DET_DIRECTED))) \
+  $(addprefix random.,$(DET_SEEDS))
+det_results = $(foreach t,$(call det_tests,$(1)),$(DET_DIR)/$(1)/$(t).result)
+
+DET_BINARIES := $(foreach b,$(DET_BUILDS),$(DET_DIR)/$(b)/Vtb)
+DET_RESULTS := $(foreach b,$(DET_BUILDS),$(call det_results,$(b)))
+LINT_DET_RESULTS := $(foreach b,$(DET_LINT_BUILDS),$(DET_DIR)/lint/$(b).result)
+
 .PHONY: test-det lint-det
 
 $(DET_DIR)/%/Vtb: $(DET_RTL) $(DET_TB) $(DET_TB_INC)
 	@mkdir -p $(@D)
-	@IFS=x read cu bk det slots <<< "$*"; \
-	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --Mdir $(@D)/obj -o $(@D)/Vtb \
-	  --top-module tb_rz_scope_detector -I$(CURDIR)/dv/det \
+	+@IFS=x read cu bk det slots <<< "$*"; \
+	verilator --binary --timing --assert $(VERILATOR_BUILD) -Wno-fatal -Wno-lint -Wno-style \
+	  --Mdir $(@D)/obj -o $(@D)/Vtb --top-module tb_rz_scope_detector -I$(CURDIR)/dv/det \
 	  -GNumCu=$$cu -GNumBanks=$$bk -GDetEntries=$$det -GSyncSlots=$$slots \
-	  $(DET_RTL) $(DET_TB) > $(@D)/build.log 2>&1
+	  $(DET_RTL) $(DET_TB) > $(@D)/build.log 2>&1 \
+	  || { echo "FAIL det $* build failed (see $(@D)/build.log)"; exit 1; }
 
-# Directed tests run on the builds with four CUs or more, random traffic on all
-test-det:
-	@rc=0; for b in $(DET_BUILDS); do \
-	  bin=$(DET_DIR)/$$b/Vtb; \
-	  built=1; $(MAKE) -s --no-print-directory -f $(CURDIR)/dv/det/det.mk $$bin || built=0; \
-	  tests=""; \
-	  if [ "$${b%%x*}" -ge 4 ]; then tests="$(DET_DIRECTED)"; fi; \
-	  for s in $(DET_SEEDS); do tests="$$tests random:$$s"; done; \
-	  for t in $$tests; do \
-	    name=$${t%%:*}; seed=1; case $$t in *:*) seed=$${t##*:};; esac; \
-	    log=$(DET_DIR)/$$b/$${t/:/_}.log; \
-	    if [ $$built = 0 ]; then \
-	      echo "FAIL det $$b $$t (build failed, see $(DET_DIR)/$$b/build.log)"; rc=1; \
-	    elif $$bin +test=$$name +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
-	        && grep -q "^PASS det/$$name" $$log; then \
-	      echo "PASS det $$b $$t"; \
-	    else \
-	      echo "FAIL det $$b $$t (see $$log)"; rc=1; \
-	    fi; \
-	  done; \
-	done; exit $$rc
+$(foreach b,$(DET_BUILDS),$(eval $(call det_results,$(b)): $(DET_DIR)/$(b)/Vtb))
 
-lint-det:
-	@set -e; for b in $(DET_LINT_BUILDS); do \
-	  IFS=x read cu bk det <<< "$$b"; \
-	  verilator --quiet --lint-only -Wall $(CURDIR)/dv/det/det_lint.vlt $(DET_RTL) $(CURDIR)/dv/det/rz_det_build.sv \
-	    --top-module rz_det_build -GNumCu=$$cu -GNumBanks=$$bk -GDetEntries=$$det; \
-	  slang -q $(DET_RTL) $(CURDIR)/dv/det/rz_det_build.sv --top rz_det_build \
-	    -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det; \
-	  echo "PASS lint det $$b"; \
-	done
+$(DET_DIR)/%.result: FORCE
+	@build=$(notdir $(@D)); run=$(basename $(@F)); name=$${run%.*}; seed=$${run##*.}; \
+	log=$(@D)/$$run.log; \
+	if $(@D)/Vtb +test=$$name +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	    && grep -q "^PASS det/$$name" $$log; then \
+	  echo "PASS det $$build $$name seed $$seed"; \
+	else \
+	  echo "FAIL det $$build $$name seed $$seed (see $$log)"; \
+	fi > $@
+
+test-det: $(DET_RESULTS)
+	@$(call report,$^)
+
+$(DET_DIR)/lint/%.result: FORCE
+	@mkdir -p $(@D)
+	@IFS=x read cu bk det <<< "$*"; log=$(@D)/$*.log; \
+	if verilator --quiet --lint-only -Wall $(CURDIR)/dv/det/det_lint.vlt $(DET_RTL) $(CURDIR)/dv/det/rz_det_build.sv \
+	      --top-module rz_det_build -GNumCu=$$cu -GNumBanks=$$bk -GDetEntries=$$det > $$log 2>&1 \
+	    && slang -q $(DET_RTL) $(CURDIR)/dv/det/rz_det_build.sv --top rz_det_build \
+	      -G NumCu=$$cu -G NumBanks=$$bk -G DetEntries=$$det >> $$log 2>&1; then \
+	  echo "PASS lint det $*"; \
+	else \
+	  echo "FAIL lint det $* (see $$log)"; \
+	fi > $@
+
+lint-det: $(LINT_DET_RESULTS)
+	@$(call report,$^)

@@ -14,26 +14,34 @@ L1_TESTS_b8 := smoke latency hits_under_misses dr1 dr2 dr6 dr7 dr8 dr9 lane_behi
 L1_TESTS_b1 := smoke hits_under_misses dr1 dr2 dr6 dr7 dr8 lane_behind sync_slots flash_fill flush wcb_full \
 	system_release system_acquire random:11 random:12 random:13
 
-$(L1_BUILD)/%/Vtb_l1: $(L1_SOURCES)
-	@mkdir -p $(L1_BUILD)/$*
-	verilator --binary --timing --assert -Wno-fatal -j 2 --x-assign unique --x-initial unique \
-	  -Mdir $(L1_BUILD)/$* -o Vtb_l1 --top-module tb_l1 $(L1_PARAMS_$*) \
-	  $(addprefix $(CURDIR)/,$(L1_COMMON)) -f $(CURDIR)/rtl/l1/rz_l1.f $(CURDIR)/dv/l1/tb_l1.sv \
-	  > $(L1_BUILD)/$*/build.log 2>&1 || (tail -30 $(L1_BUILD)/$*/build.log; exit 1)
+# A test is name or name:seed, and the seed is 1 when none is given
+l1_results = $(foreach t,$(L1_TESTS_$(1)),$(L1_BUILD)/$(1)/$(firstword $(subst :, ,$(t))).$(or $(word 2,$(subst :, ,$(t))),1).result)
+
+L1_BINARIES := $(foreach c,$(L1_CONFIGS),$(L1_BUILD)/$(c)/Vtb_l1)
+L1_RESULTS := $(foreach c,$(L1_CONFIGS),$(call l1_results,$(c)))
 
 .PHONY: test-l1
-test-l1: $(foreach c,$(L1_CONFIGS),$(L1_BUILD)/$(c)/Vtb_l1)
-	@rc=0; for config in $(L1_CONFIGS); do \
-	  tests="$(L1_TESTS_b8)"; [ $$config = b1 ] && tests="$(L1_TESTS_b1)"; \
-	  for entry in $$tests; do \
-	    name=$${entry%%:*}; seed=1; [ "$$name" != "$$entry" ] && seed=$${entry##*:}; \
-	    log=$(L1_BUILD)/$$config/$$name-$$seed.log; \
-	    timeout 600 $(L1_BUILD)/$$config/Vtb_l1 +test=$$name +seed=$$seed +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed > $$log 2>&1; \
-	    if grep -q "^PASS $$name" $$log && ! grep -q "%Error\|Assertion failed" $$log; then \
-	      echo "PASS l1 $$config $$name seed $$seed"; \
-	    else \
-	      echo "FAIL l1 $$config $$name seed $$seed ($$log)"; rc=1; \
-	    fi; \
-	  done; \
-	done; exit $$rc
+
+$(L1_BUILD)/%/Vtb_l1: $(L1_SOURCES)
+	@mkdir -p $(L1_BUILD)/$*
+	+@verilator --binary --timing --assert $(VERILATOR_BUILD) -Wno-fatal --x-assign unique --x-initial unique \
+	  -Mdir $(L1_BUILD)/$* -o Vtb_l1 --top-module tb_l1 $(L1_PARAMS_$*) \
+	  $(addprefix $(CURDIR)/,$(L1_COMMON)) -f $(CURDIR)/rtl/l1/rz_l1.f $(CURDIR)/dv/l1/tb_l1.sv \
+	  > $(L1_BUILD)/$*/build.log 2>&1 \
+	  || { echo "FAIL l1 $* build failed (see $(L1_BUILD)/$*/build.log)"; exit 1; }
+
+$(foreach c,$(L1_CONFIGS),$(eval $(call l1_results,$(c)): $(L1_BUILD)/$(c)/Vtb_l1))
+
+$(L1_BUILD)/%.result: FORCE
+	@config=$(notdir $(@D)); run=$(basename $(@F)); name=$${run%.*}; seed=$${run##*.}; \
+	log=$(@D)/$$name-$$seed.log; \
+	timeout 600 $(@D)/Vtb_l1 +test=$$name +seed=$$seed +verilator+rand+reset+2 \
+	  +verilator+seed+$$seed > $$log 2>&1; \
+	if grep -q "^PASS $$name" $$log && ! grep -q "%Error\|Assertion failed" $$log; then \
+	  echo "PASS l1 $$config $$name seed $$seed"; \
+	else \
+	  echo "FAIL l1 $$config $$name seed $$seed ($$log)"; \
+	fi > $@
+
+test-l1: $(L1_RESULTS)
+	@$(call report,$^)

@@ -13,28 +13,31 @@ L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full atomic_rate latency thr
 # Lint builds, CUs x banks x bank index
 L2_LINT_BUILDS := 16x8x5 4x2x1 2x1x0
 
+L2_BINARIES := $(L2_BUILD)/Vtb_rz_l2_bank
+L2_RESULTS := $(foreach t,$(L2_TESTS),$(L2_BUILD)/$(t).$(L2_SEED).result)
+
 .PHONY: test-l2 lint-l2
 
 $(L2_BUILD)/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
 	@mkdir -p $(L2_BUILD)
-	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	+@verilator --binary --timing --assert $(VERILATOR_BUILD) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_rz_l2_bank --Mdir $(L2_BUILD)/obj -o $(L2_BUILD)/Vtb_rz_l2_bank \
 	  $(L2_RTL) $(L2_TB) > $(L2_BUILD)/build.log 2>&1 \
 	  || { echo "FAIL l2 build (see $(L2_BUILD)/build.log)"; exit 1; }
 
-test-l2:
-	@rc=0; built=1; $(MAKE) -s --no-print-directory $(L2_BUILD)/Vtb_rz_l2_bank || built=0; \
-	for t in $(L2_TESTS); do \
-	  log=$(L2_BUILD)/$$t.log; \
-	  if [ $$built = 0 ]; then \
-	    echo "FAIL l2/$$t (build failed)"; rc=1; \
-	  elif $(L2_BUILD)/Vtb_rz_l2_bank +test=$$t +verilator+rand+reset+2 \
-	      +verilator+seed+$(L2_SEED) > $$log 2>&1 && grep -q "^PASS l2/$$t$$" $$log; then \
-	    grep "^PASS l2/$$t$$" $$log; \
-	  else \
-	    echo "FAIL l2/$$t (see $$log)"; rc=1; \
-	  fi; \
-	done; exit $$rc
+$(L2_RESULTS): $(L2_BUILD)/Vtb_rz_l2_bank
+
+$(L2_BUILD)/%.result: FORCE
+	@run=$*; name=$${run%.*}; seed=$${run##*.}; log=$(L2_BUILD)/$$name.log; \
+	if $(L2_BUILD)/Vtb_rz_l2_bank +test=$$name +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed > $$log 2>&1 && grep -q "^PASS l2/$$name$$" $$log; then \
+	  grep "^PASS l2/$$name$$" $$log; \
+	else \
+	  echo "FAIL l2/$$name (see $$log)"; \
+	fi > $@
+
+test-l2: $(L2_RESULTS)
+	@$(call report,$^)
 
 lint-l2:
 	@set -e; for b in $(L2_LINT_BUILDS); do \

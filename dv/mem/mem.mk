@@ -14,26 +14,31 @@ MEM_TESTS_1x16 := random raw drain sparse errors reset bw_write
 MEM_TESTS_2x8 := random sparse bw_write
 MEM_TESTS_2x24 := random sparse bw_write
 
+MEM_BINARIES := $(foreach b,$(MEM_BUILDS),$(MEM_BUILD)/$(b)/Vtb_rz_mem_port)
+mem_results = $(foreach t,$(MEM_TESTS_$(1)),$(MEM_BUILD)/$(1)/$(t).$(MEM_SEED).result)
+MEM_RESULTS := $(foreach b,$(MEM_BUILDS),$(call mem_results,$(b)))
+
 .PHONY: test-mem
 
 $(MEM_BUILD)/%/Vtb_rz_mem_port: $(MEM_SRC) $(CURDIR)/dv/mem/mem.mk
 	@mkdir -p $(MEM_BUILD)/$*
-	@verilator --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	+@verilator --binary --timing --assert --timescale 1ns/1ps $(VERILATOR_BUILD) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_rz_mem_port -GNumPortBanks=$(word 1,$(subst x, ,$*)) \
 	  -GWbqDepth=$(word 2,$(subst x, ,$*)) --Mdir $(MEM_BUILD)/$* -o Vtb_rz_mem_port $(MEM_SRC) \
 	  > $(MEM_BUILD)/$*/build.log 2>&1 \
 	  || { echo "FAIL mem build $* (see $(MEM_BUILD)/$*/build.log)"; exit 1; }
 
-test-mem: $(foreach b,$(MEM_BUILDS),$(MEM_BUILD)/$(b)/Vtb_rz_mem_port)
-	@rc=0; \
-	$(foreach b,$(MEM_BUILDS),for t in $(MEM_TESTS_$(b)); do \
-	  log=$(MEM_BUILD)/$(b)/$$t.log; \
-	  $(MEM_BUILD)/$(b)/Vtb_rz_mem_port +test=$$t +verilator+rand+reset+2 \
-	    +verilator+seed+$(MEM_SEED) > $$log 2>&1; status=$$?; \
-	  if [ $$status = 0 ] && grep -q "^PASS mem/$$t " $$log; then \
-	    grep "^PASS mem/$$t " $$log; \
-	  else \
-	    echo "FAIL mem/$$t build $(b) (see $$log)"; rc=1; \
-	  fi; \
-	done;) \
-	exit $$rc
+$(foreach b,$(MEM_BUILDS),$(eval $(call mem_results,$(b)): $(MEM_BUILD)/$(b)/Vtb_rz_mem_port))
+
+$(MEM_BUILD)/%.result: FORCE
+	@build=$(notdir $(@D)); run=$(basename $(@F)); name=$${run%.*}; seed=$${run##*.}; \
+	log=$(@D)/$$name.log; \
+	if $(@D)/Vtb_rz_mem_port +test=$$name +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed > $$log 2>&1 && grep -q "^PASS mem/$$name " $$log; then \
+	  grep "^PASS mem/$$name " $$log; \
+	else \
+	  echo "FAIL mem/$$name build $$build (see $$log)"; \
+	fi > $@
+
+test-mem: $(MEM_RESULTS)
+	@$(call report,$^)

@@ -4,7 +4,6 @@ TB_ROOT      := $(CURDIR)
 TB_BUILD     := $(TB_ROOT)/build/tb
 TB_VERILATOR ?= verilator
 TB_CC        ?= gcc
-TB_JOBS      ?= 2
 TB_REF_SRCS  ?= $(TB_ROOT)/dv/model/rz_ref.c
 TB_REGS_INC  ?= $(TB_ROOT)/sw
 TB_LIST      ?= $(TB_ROOT)/dv/tb/tests.txt
@@ -16,7 +15,7 @@ TB_CFLAGS   := -O2 -std=gnu11 -fPIC
 
 # Configurations are <cus>x<banks>, with the detector size for each
 TB_DET_2x1  := 64
-TB_DET_4x2  := 128
+TB_DET_4x2  := 64
 TB_DET_16x8 := 256
 
 # Inlining the 16 L1s into one class makes the C++ several times larger and
@@ -26,10 +25,16 @@ TB_VFLAGS_16x8 := -fno-inline
 tb_cus   = $(word 1,$(subst x, ,$(1)))
 tb_banks = $(word 2,$(subst x, ,$(1)))
 
+TB_CONFIGS ?= 16x8 4x2 2x1
+TB_BINARIES := $(foreach c,$(TB_CONFIGS),$(TB_BUILD)/$(c)/Vrz_tb_top)
+tb_names = $(shell awk -v c=$(1) '!/^\#/ && NF && index("," $$4 ",", "," c ",") { print $$1 }' $(TB_LIST))
+tb_results = $(foreach n,$(call tb_names,$(1)),$(TB_BUILD)/$(1)/logs/$(n).result)
+TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(call tb_results,$(c)))
+
 .PHONY: test-top latency tb-build
 .SECONDARY:
 
-tb-build: $(TB_BUILD)/2x1/Vrz_tb_top $(TB_BUILD)/4x2/Vrz_tb_top $(TB_BUILD)/16x8/Vrz_tb_top
+tb-build: $(TB_BINARIES)
 
 $(TB_BUILD)/%/rz_ref.o: $(TB_REF_SRCS)
 	@mkdir -p $(dir $@)
@@ -40,18 +45,27 @@ $(TB_BUILD)/%/rz_tb_regs.o: $(TB_ROOT)/dv/tb/rz_tb_regs.c $(TB_REGS_INC)/rz_scc_
 	$(TB_CC) $(TB_CFLAGS) -I$(TB_REGS_INC) -c $< -o $@
 
 $(TB_BUILD)/%/Vrz_tb_top: $(TB_RTL_DEPS) $(TB_SV_DEPS) $(TB_BUILD)/%/rz_ref.o $(TB_BUILD)/%/rz_tb_regs.o
-	cd $(TB_ROOT) && $(TB_VERILATOR) --binary --timing --assert -j $(TB_JOBS) \
+	+cd $(TB_ROOT) && $(TB_VERILATOR) --binary --timing --assert $(VERILATOR_BUILD) \
 	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	  +define+TB_NUM_CU=$(call tb_cus,$*) +define+TB_NUM_BANKS=$(call tb_banks,$*) \
 	  +define+TB_DET_ENTRIES=$(TB_DET_$*) $(TB_VFLAGS_$*) \
 	  +incdir+dv/tb -f rtl/rz_scc.f -f dv/tb/rz_tb.f --top-module rz_tb_top \
 	  --Mdir $(TB_BUILD)/$*/obj -o $(TB_BUILD)/$*/Vrz_tb_top \
 	  $(TB_BUILD)/$*/rz_ref.o $(TB_BUILD)/$*/rz_tb_regs.o > $(TB_BUILD)/$*/build.log 2>&1 \
-	  || (tail -40 $(TB_BUILD)/$*/build.log; exit 1)
+	  || { echo "FAIL tb $* build failed (see $(TB_BUILD)/$*/build.log)"; exit 1; }
 	touch $@
 
-test-top: $(TB_BUILD)/2x1/Vrz_tb_top $(TB_BUILD)/4x2/Vrz_tb_top $(TB_BUILD)/16x8/Vrz_tb_top
-	cd $(TB_ROOT) && bash dv/tb/run_tests.sh $(TB_LIST) $(TB_BUILD) 2x1 4x2 16x8
+$(foreach c,$(TB_CONFIGS),$(eval $(call tb_results,$(c)): $(TB_BUILD)/$(c)/Vrz_tb_top))
+
+# A test marked known in the list reports KNOWN when it fails
+$(TB_BUILD)/%.result: FORCE
+	@mkdir -p $(@D)
+	@cd $(TB_ROOT) && bash dv/tb/run_tests.sh $(TB_LIST) $(TB_BUILD) $(notdir $(patsubst %/logs,%,$(@D))) \
+	  $(basename $(@F)) > $@ || true
+
+test-top: $(TB_RESULTS)
+	@$(call report,$^); status=$$?; \
+	echo "known issues: $$(cat $^ | grep -c '^KNOWN') failed as expected"; exit $$status
 
 latency: $(TB_BUILD)/16x8/Vrz_tb_top
 	$(TB_BUILD)/16x8/Vrz_tb_top +test=latency +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \

@@ -8,30 +8,34 @@ XBAR_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv rt
   $(shell cat $(CURDIR)/rtl/xbar/rz_xbar.f))
 XBAR_TB := $(CURDIR)/dv/xbar/rz_xbar_tb.sv
 
+XBAR_BINARIES := $(foreach b,$(XBAR_BUILDS),$(XBAR_DIR)/$(b)/Vrz_xbar_tb)
+xbar_results = $(foreach t,$(XBAR_TESTS),$(XBAR_DIR)/$(1)/$(t).$(XBAR_SEED).result)
+XBAR_RESULTS := $(foreach b,$(XBAR_BUILDS),$(call xbar_results,$(b)))
+
 .PHONY: test-xbar lint-xbar
 
 $(XBAR_DIR)/%/Vrz_xbar_tb: $(XBAR_RTL) $(XBAR_TB)
 	@mkdir -p $(@D)
-	@IFS=x read cu bk depth <<< "$*"; \
-	verilator --binary --timing --assert -j 2 --Mdir $(@D) -o Vrz_xbar_tb --top-module rz_xbar_tb $(CURDIR)/dv/xbar/xbar_lint.vlt \
-	  -GNumCu=$$cu -GNumBanks=$$bk -GXbarDepth=$$depth $(XBAR_RTL) $(XBAR_TB) > $(@D)/build.log 2>&1
+	+@IFS=x read cu bk depth <<< "$*"; \
+	verilator --binary --timing --assert $(VERILATOR_BUILD) --Mdir $(@D) -o Vrz_xbar_tb --top-module rz_xbar_tb \
+	  $(CURDIR)/dv/xbar/xbar_lint.vlt -GNumCu=$$cu -GNumBanks=$$bk -GXbarDepth=$$depth \
+	  $(XBAR_RTL) $(XBAR_TB) > $(@D)/build.log 2>&1 \
+	  || { echo "FAIL xbar $* build failed (see $(@D)/build.log)"; exit 1; }
 
-test-xbar:
-	@rc=0; for b in $(XBAR_BUILDS); do \
-	  bin=$(XBAR_DIR)/$$b/Vrz_xbar_tb; \
-	  built=1; $(MAKE) --no-print-directory $$bin || built=0; \
-	  for t in $(XBAR_TESTS); do \
-	    log=$(XBAR_DIR)/$$b/$$t.log; \
-	    if [ $$built = 0 ]; then \
-	      echo "FAIL xbar $$b $$t (build failed, see $(XBAR_DIR)/$$b/build.log)"; rc=1; \
-	    elif $$bin +test=$$t +verilator+seed+$(XBAR_SEED) +verilator+rand+reset+2 > $$log 2>&1 \
-	        && grep -q '^PASS' $$log; then \
-	      grep '^PASS' $$log; \
-	    else \
-	      echo "FAIL xbar $$b $$t (see $$log)"; rc=1; \
-	    fi; \
-	  done; \
-	done; exit $$rc
+$(foreach b,$(XBAR_BUILDS),$(eval $(call xbar_results,$(b)): $(XBAR_DIR)/$(b)/Vrz_xbar_tb))
+
+$(XBAR_DIR)/%.result: FORCE
+	@build=$(notdir $(@D)); run=$(basename $(@F)); name=$${run%.*}; seed=$${run##*.}; \
+	log=$(@D)/$$name.log; \
+	if $(@D)/Vrz_xbar_tb +test=$$name +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	    && grep -q '^PASS' $$log; then \
+	  grep '^PASS' $$log; \
+	else \
+	  echo "FAIL xbar $$build $$name (see $$log)"; \
+	fi > $@
+
+test-xbar: $(XBAR_RESULTS)
+	@$(call report,$^)
 
 lint-xbar:
 	@set -e; for b in $(XBAR_BUILDS); do \
