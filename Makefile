@@ -81,13 +81,18 @@ elab:
 -include dv/ctrl/ctrl.mk
 -include dv/tb/tb.mk
 -include dv/murphi/model.mk
+-include syn/syn.mk
 
 lint: $(LINT_RESULTS) $(LINT_DET_RESULTS)
 	@$(call report,$^)
 
-# Every simulation binary, the slowest first so that it starts first
-build: $(TB_BINARIES) $(DET_BINARIES) $(L1_BINARIES) $(L2_BINARIES) $(XBAR_BINARIES) \
-  $(MEM_BINARIES) $(CTRL_BINARIES) $(REFMODEL_TEST)
+# Every simulation binary. The testbench's C objects are made first, so that
+# the 16x8 Verilation, the longest job, takes the first job slot instead of
+# waiting behind the unit builds.
+build:
+	+@$(MAKE) --no-print-directory $(TB_OBJECTS)
+	+@$(MAKE) --no-print-directory $(TB_BINARIES) $(L2_BINARIES) $(L1_BINARIES) $(DET_BINARIES) \
+	  $(XBAR_BINARIES) $(MEM_BINARIES) $(CTRL_BINARIES) $(REFMODEL_TEST)
 
 # Each test target comes from a fragment under dv/. A fragment that is gone
 # must fail, not shrink the suite.

@@ -27,6 +27,7 @@ tb_banks = $(word 2,$(subst x, ,$(1)))
 
 TB_CONFIGS ?= 16x8 4x2 2x1
 TB_BINARIES := $(foreach c,$(TB_CONFIGS),$(TB_BUILD)/$(c)/Vrz_tb_top)
+TB_OBJECTS := $(foreach c,$(TB_CONFIGS),$(TB_BUILD)/$(c)/rz_ref.o $(TB_BUILD)/$(c)/rz_tb_regs.o)
 tb_names = $(shell awk -v c=$(1) '!/^\#/ && NF && index("," $$4 ",", "," c ",") { print $$1 }' $(TB_LIST))
 tb_results = $(foreach n,$(call tb_names,$(1)),$(TB_BUILD)/$(1)/logs/$(n).result)
 TB_RESULTS := $(foreach c,$(TB_CONFIGS),$(call tb_results,$(c)))

@@ -82,16 +82,31 @@ parameter, and `rz_scc_build` sets the same build from integer parameters.
 findings with their tests in `doc/design_review.rst`.
 
 ```
-make lint      # Verilator -Wall and slang on the 16x8, 4x2 and 2x1 builds
-make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
+make build     # every simulation binary: top-level 16x8, 4x2 and 2x1, and the unit testbenches
+make lint      # Verilator -Wall and slang on the 16x8x256, 4x2x64 and 2x1x64 builds, and the detector's builds
+make elab      # Yosys on the 16x8x256 build: no latch, combinational loop, undriven or multiply driven net
 make test      # unit tests, reference model tests and top-level tests
 make mutants   # deliberate one-line RTL faults against their tests
 make model     # rumur models of the promotion protocol (not part of CI)
+make synth     # Yosys and OpenSTA on ASAP7 at 400 MHz, unit by unit (not part of CI)
 ```
 
-The test command is `make test`. CI runs `bash .ci/run`, which also runs lint,
-elab and mutants and ends with one `N passed, N failed` line. It needs
-Verilator 5.052, slang and Yosys with `read_slang` on the path.
+The builds are named CUs x banks x detector entries. 4x2x64 and 16x8x256 sit
+at both ends of the tested ranges, and 2x1x64 is the bring-up build.
+
+Make runs one job per core unless it is given `-j` or `JOBS=n`. Every test is
+its own make target that leaves a `.result` file under `build/`, so builds,
+unit tests and top-level tests share the same job slots, and each test still
+prints its own `PASS`, `KNOWN` or `FAIL` line. The Verilator builds use `-O1`
+for the C++ (`VERILATOR_OPT`), which compiles much faster than the default
+`-Os`. A single test can be picked with the fragment's variables, for example
+`make test-l2 L2_TESTS=walk_flush` or `make test-top TB_CONFIGS=4x2`.
+
+The test command is `make test`. CI runs `bash .ci/run`, which builds every
+binary while lint and elab run beside the builds, then runs `make test` and
+`make mutants`, prints the time of each stage and ends with one
+`N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
+`read_slang` on the path.
 
 ## Known issues
 
