@@ -97,9 +97,8 @@ at both ends of the tested ranges, and 2x1x64 is the bring-up build.
 Make runs one job per core unless it is given `-j` or `JOBS=n`. Every test is
 its own make target that leaves a `.result` file under `build/`, so builds,
 unit tests and top-level tests share the same job slots, and each test still
-prints its own `PASS`, `KNOWN` or `FAIL` line. The Verilator builds use `-O1`
-for the C++ (`VERILATOR_OPT`), which compiles much faster than the default
-`-Os`. A single test can be picked with the fragment's variables, for example
+prints its own `PASS`, `KNOWN` or `FAIL` line. The Verilator builds compile their
+C++ with `-O1` (`VERILATOR_OPT`) instead of Verilator's default `-Os`. A single test can be picked with the fragment's variables, for example
 `make test-l2 L2_TESTS=walk_flush` or `make test-top TB_CONFIGS=4x2`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
