@@ -1,0 +1,123 @@
+#!/usr/bin/env bash
+# Synthesize one unit on ASAP7 and time it at 400 MHz: syn/synth.sh <unit> <output dir>
+set -euo pipefail
+unit=$1
+out=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
+nldm=$platform/lib/NLDM
+export TMPDIR=/tmp
+mkdir -p "$out"
+cd "$root"
+
+# Slow corner, RVT
+libs=""
+for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+    SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
+  src=$nldm/asap7sc7p5t_$name.lib
+  if [ -f "$src.gz" ]; then
+    gunzip -c "$src.gz" > "$out/$name.lib"
+  else
+    cp "$src" "$out/$name.lib"
+  fi
+  libs="$libs $out/$name.lib"
+done
+seq_lib=$out/SEQ_RVT_SS_nldm_220123.lib
+
+# Large RAMs
+yosys -q -l "$out/rams.log" -p "read_slang -f $root/rtl/rz_scc.f --top $unit --best-effort-hierarchy; \
+  hierarchy -top $unit; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2" > /dev/null
+awk '/^module / { module = substr($2, 2) }
+     /parameter .WIDTH / { width = $3 }
+     /parameter .SIZE / { size = $3; if (size * width > 4096) print module, size, width }' \
+  "$out/rams.txt" > "$out/macros.txt"
+
+# Each large RAM becomes a black box cell with the timing of the platform
+# fakeram macros (clock to output 218 ps, setup and hold 50 ps).
+bb_modules=""
+bb_types=""
+index=0
+{
+  echo "library (rz_ram_blackbox) {"
+  echo "  delay_model : table_lookup;"
+  echo "  time_unit : \"1ps\";"
+  echo "  voltage_unit : \"1V\";"
+  echo "  current_unit : \"1mA\";"
+  echo "  capacitive_load_unit (1,ff);"
+  echo "  pulling_resistance_unit : \"1kohm\";"
+  echo "  leakage_power_unit : \"1pW\";"
+  echo "  nom_process : 1; nom_temperature : 100; nom_voltage : 0.63;"
+  echo "  input_threshold_pct_rise : 50; input_threshold_pct_fall : 50;"
+  echo "  output_threshold_pct_rise : 50; output_threshold_pct_fall : 50;"
+  echo "  slew_lower_threshold_pct_rise : 20; slew_upper_threshold_pct_rise : 80;"
+  echo "  slew_lower_threshold_pct_fall : 20; slew_upper_threshold_pct_fall : 80;"
+  while read -r module size width; do
+    cell=rz_macro_$index
+    index=$((index + 1))
+    bb_modules="$bb_modules $module"
+    bb_types="$bb_types chtype -map $module $cell;"
+    abits=1
+    while (( (1 << abits) < size )); do abits=$((abits + 1)); done
+    case $module in
+      rz_ram_sp*) inputs="req_i we_i"; buses="addr_i:$abits wdata_i:$width" ;;
+      *) inputs="we_i re_i"; buses="waddr_i:$abits raddr_i:$abits wdata_i:$width" ;;
+    esac
+    echo "  cell ($cell) {"
+    echo "    area : 0;"
+    echo "    dont_touch : true;"
+    echo "    dont_use : true;"
+    echo "    type (${cell}_data) { base_type : array; data_type : bit; bit_width : $width; bit_from : $((width - 1)); bit_to : 0; downto : true; }"
+    echo "    type (${cell}_addr) { base_type : array; data_type : bit; bit_width : $abits; bit_from : $((abits - 1)); bit_to : 0; downto : true; }"
+    echo "    pin (clk_i) { direction : input; capacitance : 5; clock : true; }"
+    for pin in $inputs $buses; do
+      name=${pin%%:*}
+      if [[ $pin == *:* ]]; then
+        kind=data; [[ $name == *addr* ]] && kind=addr
+        echo "    bus ($name) { bus_type : ${cell}_$kind; direction : input; capacitance : 5;"
+      else
+        echo "    pin ($name) { direction : input; capacitance : 5;"
+      fi
+      echo "      timing () { related_pin : clk_i; timing_type : setup_rising; rise_constraint (scalar) { values (\"50\"); } fall_constraint (scalar) { values (\"50\"); } }"
+      echo "      timing () { related_pin : clk_i; timing_type : hold_rising; rise_constraint (scalar) { values (\"50\"); } fall_constraint (scalar) { values (\"50\"); } }"
+      echo "    }"
+    done
+    echo "    bus (rdata_o) { bus_type : ${cell}_data; direction : output;"
+    echo "      timing () { related_pin : clk_i; timing_type : rising_edge;"
+    echo "        cell_rise (scalar) { values (\"218\"); } cell_fall (scalar) { values (\"218\"); }"
+    echo "        rise_transition (scalar) { values (\"20\"); } fall_transition (scalar) { values (\"20\"); } }"
+    echo "    }"
+    echo "  }"
+  done < "$out/macros.txt"
+  echo "}"
+} > "$out/macros.lib"
+
+# Synthesis
+dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+abc_libs=""
+for lib in $libs; do abc_libs="$abc_libs -liberty $lib"; done
+yosys -q -l "$out/synth.log" -p "read_slang -f $root/rtl/rz_scc.f --top $unit --best-effort-hierarchy; \
+  hierarchy -top $unit; ${bb_modules:+blackbox $bb_modules;} \
+  synth -top $unit -flatten -noabc; $bb_types autoname t:\$_*DFF*; \
+  dfflibmap -liberty $seq_lib $dont_use; \
+  abc -D 2500 $abc_libs $dont_use; \
+  opt_clean -purge; \
+  hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
+  setundef -zero; splitnets -ports; opt_clean -purge; \
+  tee -q -o $out/stat.txt stat $abc_libs; \
+  write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v" > /dev/null
+
+# Timing at 2.5 ns. Ports get no external delay, so only paths inside the
+# unit and through its ports within one cycle are checked.
+cat > "$out/sta.tcl" <<TCL
+foreach lib [list $libs $out/macros.lib] { read_liberty \$lib }
+read_verilog $out/netlist.v
+link_design $unit
+create_clock -name clk -period 2500 [get_ports clk_i]
+set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
+set_output_delay 0 -clock clk [all_outputs]
+report_checks -path_delay max -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
+report_checks -path_delay max -format end -group_path_count 1000 -slack_max 0 -digits 1
+TCL
+sta -no_init -no_splash -exit "$out/sta.tcl" > "$out/timing.rpt" 2>&1
