@@ -107,6 +107,38 @@ binary while lint and elab run beside the builds, then runs `make test` and
 `N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
 `read_slang` on the path.
 
+## Synthesis
+
+`make synth` synthesizes each unit on its own, because the whole design is
+too large to take in one piece: `rz_l1`, `rz_xbar`, `rz_l2_bank`,
+`rz_mem_port` and `rz_ctrl`, all at the default configuration of 16 CUs and
+8 banks. Yosys reads the RTL with `read_slang`, flattens the unit, maps the
+flip-flops with `dfflibmap` and the logic with `abc -D 2500`, using the ASAP7
+RVT libraries of the platform's slow corner (SS, 0.63 V, 100 C). OpenSTA then
+times the netlist with a 2.5 ns clock. Every unit has 20 minutes
+(`SYN_TIMEOUT`), and a unit that runs past that is reported as not finished.
+`syn/report.sh` prints the table below.
+
+A RAM wrapper that holds more than 4,096 bits becomes a black box. Its cell
+gets the timing of the platform's fakeram macros (218 ps clock to output, 50
+ps setup and hold) from a liberty file that `syn/synth.sh` writes, and no
+area. Smaller wrappers are synthesized as flip-flops. Ports have no external
+delay, and nothing is placed or buffered, so high-fanout nets look slower
+than they will after placement and repair. Note that the slack of a unit can
+move by a few hundred picoseconds between ABC runs.
+
+| Unit | Cells | RAM black boxes | Area without RAMs (um2) | Worst setup slack | Worst path |
+|---|---|---|---|---|---|
+| `rz_ctrl` | 1,335 | 0 | 156.3 | +438.3 ps | `bank_err_valid_i[6]` to `capture_addr_q` |
+| `rz_mem_port` | not finished in 20 minutes | 3 | | | |
+| `rz_xbar` | not finished in 20 minutes | 0 | | | |
+| `rz_l1` | not finished, stopped after 11 minutes | 2 | | | |
+| `rz_l2_bank` | not finished, stopped after 4 minutes | 17 | | | |
+
+These runs were made with `make synth` while the machine was shared and
+heavily loaded (load average about 35 on 8 cores), which is why four units did
+not finish.
+
 ## Known issues
 
 - The scope-mismatch detector is not wired into the banks, so cross-CU
@@ -131,8 +163,8 @@ binary while lint and elab run beside the builds, then runs `make test` and
   uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
   bank only 0.4 flits per cycle, because a CU's next head waits for the
   previous one's commit.
-- The design has not been synthesized or timed. Coverage and formal runs are
-  not set up yet.
+- Only `rz_ctrl` has been synthesized and timed. The other four units did
+  not finish (see Synthesis). Coverage and formal runs are not set up yet.
 - The reference model stops ordering a word's atomics once the word also
   gets a plain store or atomics of two sizes, and then checks its bytes
   only. It reports how many words this affects.
