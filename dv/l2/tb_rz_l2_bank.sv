@@ -1697,7 +1697,7 @@ module tb_rz_l2_bank;
         fail($sformatf("%0d memory reads in round %0d, expected 1", mem_reads - reads_before, round));
       end
     end
-    $display("INFO merge_retire: %0d of %0d merged fills met their line in the retire buffer",
+    $display("INFO merge_retire: %0d beats of %0d merged fills met their line in the retire buffer",
              retire_fills, merge_fills);
     if (retire_fills == 0) fail("no fill met its line in the retire buffer");
     read_back("merge_retire");
@@ -1757,8 +1757,8 @@ module tb_rz_l2_bank;
     $display("INFO %s: %0d commits, %0d retries, %0d responses, %0d reads, %0d write-backs",
              test_name, commits, retries, responses, mem_reads, mem_wbs);
     $display("INFO %s: %0d drain commands", test_name, commands);
-    $display("INFO %s: %0d merges, %0d merged fills, %0d fills into the retire buffer", test_name,
-             merges, merge_fills, retire_fills);
+    $display("INFO %s: %0d merges, %0d merged fills, %0d fill beats into the retire buffer",
+             test_name, merges, merge_fills, retire_fills);
     if (errors == 0) $display("PASS l2/%s", test_name);
     else $display("FAIL l2/%s (%0d errors)", test_name, errors);
     $finish;
