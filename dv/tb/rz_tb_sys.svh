@@ -75,13 +75,16 @@
 
   // Random L2 hits
   //
+  // The count of accesses sent per CU is a class member, because the forked
+  // wavefronts below would update a copy of a local variable.
   // Every CU draws distinct lines at random from a footprint that is half the
   // L2, after an acquire fence has emptied its L1, so every access misses the
   // L1 and hits the L2. Distinct lines per CU keep the L1 from ever hitting.
+  int hits_sent[NumCu];
+
   task automatic random_hits(longint unsigned base, int lines, int accesses, int store_pct,
                              string what, output real fraction);
     semaphore done = new(0);
-    int sent[NumCu];
     longint window_start;
     longint window_end;
     longint count_start;
@@ -106,6 +109,7 @@
       env.cus[c].gap = 0;
     end
     foreach (env.bank_issued[b]) env.bank_issued[b] = 0;
+    foreach (hits_sent[c]) hits_sent[c] = 0;
     window_start = env.cycle + warm;
 
     for (int c = 0; c < NumCu; c++) begin
@@ -135,7 +139,7 @@
                   else
                     t = make_load(addr, '1);
                   env.wave_op(cu, wf, t);
-                  sent[cu]++;
+                  hits_sent[cu]++;
                 end
                 env.wave_join(cu, wf);
                 done.put();
@@ -157,7 +161,7 @@
         foreach (env.bank_issued[b]) count_start += env.bank_issued[b];
       end
       if (env.cycle > window_start) begin
-        foreach (sent[c]) if (sent[c] >= accesses) ended = 1;
+        foreach (hits_sent[c]) if (hits_sent[c] >= accesses) ended = 1;
       end
     end
     window_end = env.cycle;
@@ -341,7 +345,9 @@
     longint unsigned probe = fresh_line(25) & ~64'hFFF;
     longint unsigned flag = probe + 64 * 33;
     int delay = rng_range(2, 40);
-    int hold = rng_range(1, 8);
+    // A hold of one cycle would release rst_ni in the same step that asserts
+    // it, which the block never sees, so the hold starts at two
+    int hold = rng_range(2, 8);
     bit [31:0] id_value;
     bit slverr;
     semaphore done = new(0);
