@@ -75,12 +75,14 @@
 
   // Random L2 hits
   //
-  // The count of accesses sent per CU is a class member, because the forked
-  // wavefronts below would update a copy of a local variable.
+  // The lines and the count of accesses sent per CU are class members, and
+  // the wavefronts are forked from one level, because a forked wavefront
+  // updated a copy of a local variable and nested forks never started.
   // Every CU draws distinct lines at random from a footprint that is half the
   // L2, after an acquire fence has emptied its L1, so every access misses the
   // L1 and hits the L2. Distinct lines per CU keep the L1 from ever hitting.
   int hits_sent[NumCu];
+  int hits_picks[NumCu][$];
 
   task automatic random_hits(longint unsigned base, int lines, int accesses, int store_pct,
                              string what, output real fraction);
@@ -113,41 +115,40 @@
     window_start = env.cycle + warm;
 
     for (int c = 0; c < NumCu; c++) begin
-      fork
-        automatic int cu = c;
-        begin
-          int picks[$];
-          int order[] = new[lines];
-          foreach (order[i]) order[i] = i;
-          for (int i = 0; i < accesses; i++) begin
-            int j = i + int'(rng_below(lines - i));
-            int swap = order[i];
-            order[i] = order[j];
-            order[j] = swap;
-            picks.push_back(order[i]);
+      int order[] = new[lines];
+      foreach (order[i]) order[i] = i;
+      hits_picks[c].delete();
+      for (int i = 0; i < accesses; i++) begin
+        int j = i + int'(rng_below(lines - i));
+        int swap = order[i];
+        order[i] = order[j];
+        order[j] = swap;
+        hits_picks[c].push_back(order[i]);
+      end
+    end
+
+    for (int c = 0; c < NumCu; c++) begin
+      for (int w = 0; w < 8; w++) begin
+        fork
+          automatic int cu = c;
+          automatic int wf = w;
+          begin
+            env.waves[cu][wf].max_outstanding = 8;
+            for (int k = wf; k < accesses; k += 8) begin
+              longint unsigned addr = base + longint'(hits_picks[cu][k]) * 64;
+              rz_tb_txn t;
+              if (rng_pct(store_pct))
+                t = make_store(addr, 64'hFF << (8 * rng_below(8)), rng_line());
+              else
+                t = make_load(addr, '1);
+              env.wave_op(cu, wf, t);
+              hits_sent[cu]++;
+            end
+            env.wave_join(cu, wf);
+            done.put();
           end
-          for (int w = 0; w < 8; w++) begin
-            fork
-              automatic int wf = w;
-              begin
-                env.waves[cu][wf].max_outstanding = 8;
-                for (int k = wf; k < accesses; k += 8) begin
-                  longint unsigned addr = base + longint'(picks[k]) * 64;
-                  rz_tb_txn t;
-                  if (rng_pct(store_pct))
-                    t = make_store(addr, 64'hFF << (8 * rng_below(8)), rng_line());
-                  else
-                    t = make_load(addr, '1);
-                  env.wave_op(cu, wf, t);
-                  hits_sent[cu]++;
-                end
-                env.wave_join(cu, wf);
-                done.put();
-              end
-            join_none
-          end
-        end
-      join_none
+        join_none
+      end
     end
 
     // Window from the end of the ramp to the first CU that has sent all its
