@@ -118,6 +118,12 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
   uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
   bank only 0.4 flits per cycle, because a CU's next head waits for the
   previous one's commit.
+- With fifteen CUs streaming load misses to one bank at 16x8, a promoted
+  acquire whose drain goes to that bank took 758 to 1,205 cycles, and the
+  bank's outstanding reads fell from 64 to between 1 and 4 while it waited.
+  The results were correct. This was a single run of `promo_drain_mshr_full`
+  by hand at 16x8 (the list runs it at 4x2, where it takes about 60 cycles),
+  and the cause is not known yet.
 - The design has not been synthesized or timed. Coverage and formal runs are
   not set up yet.
 - The reference model stops ordering a word's atomics once the word also
