@@ -134,9 +134,11 @@ class rz_tb_traffic;
     int amo = int'(rng_below(9));
     int scope;
     while (!amo_enable[amo]) amo = int'(rng_below(9));
+    // Shared words skip the wg draw at 0, so the older seeds keep their stimulus
     if (private_word) scope = rng_pct(pct_system) ? RZ_SCOPE_SYSTEM : rng_pct(55) ? RZ_SCOPE_WG : RZ_SCOPE_AGENT;
     else scope = rng_pct(pct_system) ? RZ_SCOPE_SYSTEM :
-                 rng_pct(pct_wg_shared) ? RZ_SCOPE_WG : RZ_SCOPE_AGENT;
+                 (pct_wg_shared > 0 && rng_pct(pct_wg_shared)) ? RZ_SCOPE_WG :
+                 RZ_SCOPE_AGENT;
     return make_atomic(amo, order, scope, addr, size64, pick_operand(size64),
                        pick_compare(addr, size64));
   endfunction
