@@ -124,6 +124,11 @@ Verilator 5.052, slang and Yosys with `read_slang` on the path.
   The results were correct. This was a single run of `promo_drain_mshr_full`
   by hand at 16x8 (the list runs it at 4x2, where it takes about 60 cycles),
   and the cause is not known yet.
+- The random runs with wg scope on shared words (`rand_wg_*`) also passed
+  on the design from before the detector was wired (seeds 11, 12 and 21 at
+  4x2), so they do not show that promotion works. The directed `promo_*`
+  tests do: on that design every one of them fails except
+  `promo_acquire_latency`.
 - The design has not been synthesized or timed. Coverage and formal runs are
   not set up yet.
 - The reference model stops ordering a word's atomics once the word also
