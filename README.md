@@ -155,8 +155,13 @@ not finish.
   out-of-range loop bound, or a default that every field overwrites), and
   others show gaps in the tests (M021 turns off the L2's PLRU update). None
   has been proved equivalent or covered by a new test yet.
-- `bash .ci/run` took 51 minutes on a clean clone on this machine, most of
-  it in the mutant runs, against an aim of ten.
+- The CI time has not been measured since builds, lint and tests were made
+  to run side by side. The one clean-clone run was made while the machine
+  was shared and heavily loaded (load average 30 to 40 on 8 cores, memory
+  nearly full), and its build stage had not finished after an hour. Its lint
+  stage took 20 minutes there for 191 s of CPU. The aim is ten minutes on 8
+  cores, and the time on 2 cores is not known yet. The serial flow before
+  took 51 minutes on this machine.
 - A line read that finds a partial line in the L2 writes the dirty bytes back
   and refetches the line instead of merging the fill.
 - The throughput figure comes from each CU streaming its own lines, not from
