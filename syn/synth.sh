@@ -118,6 +118,6 @@ set_output_delay 0 -clock clk [all_outputs]
 report_checks -path_delay max -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1
-report_checks -path_delay max -format end -group_path_count 1000 -slack_max 0 -digits 1
+report_checks -path_delay max -format end -group_path_count 100000 -slack_max 0 -digits 1
 TCL
 sta -no_init -no_splash -exit "$out/sta.tcl" > "$out/timing.rpt" 2>&1

@@ -130,14 +130,23 @@ move by a few hundred picoseconds between ABC runs.
 | Unit | Cells | RAM black boxes | Area without RAMs (um2) | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
 | `rz_ctrl` | 1,335 | 0 | 156.3 | +438.3 ps | `bank_err_valid_i[6]` to `capture_addr_q` |
-| `rz_mem_port` | not finished in 20 minutes | 3 | | | |
+| `rz_mem_port` | 29,492 | 3 | 4,564.3 | -6,585.3 ps | `u_wbq.u_arb.priority_q` to `u_owt.tag_q` |
 | `rz_xbar` | not finished in 20 minutes | 0 | | | |
 | `rz_l1` | not finished, stopped after 11 minutes | 2 | | | |
 | `rz_l2_bank` | not finished, stopped after 4 minutes | 17 | | | |
 
+In `rz_mem_port`, 6,399 endpoints fail (total negative slack 31.4 ns x 1,000).
+The worst paths are only six gates deep, but single gates take 2 to 4.5 ns
+because they drive hundreds of loads without buffers, so these paths need
+buffering before they say much about the RTL. The worst endpoint groups are
+`u_owt.tag_q`, `u_wbq.line_q`, the write data of the outstanding-write table's
+RAM, `u_owt.next_q` and the table's head, tail and drain counters, all between
+-4.7 and -6.6 ns.
+
 These runs were made with `make synth` while the machine was shared and
-heavily loaded (load average about 35 on 8 cores), which is why four units did
-not finish.
+heavily loaded (load average 25 to 40 on 8 cores). A unit that did not finish
+was not given a second try, except `rz_mem_port`, which finished in 20 minutes
+on its second run.
 
 ## Known issues
 
@@ -168,8 +177,10 @@ not finish.
   uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
   bank only 0.4 flits per cycle, because a CU's next head waits for the
   previous one's commit.
-- Only `rz_ctrl` has been synthesized and timed. The other four units did
-  not finish (see Synthesis). Coverage and formal runs are not set up yet.
+- Only `rz_ctrl` and `rz_mem_port` have been synthesized and timed, and
+  `rz_mem_port` fails 2.5 ns by up to 6.6 ns before any buffering. The other
+  units did not finish (see Synthesis). Coverage and formal runs are not set
+  up yet.
 - The reference model stops ordering a word's atomics once the word also
   gets a plain store or atomics of two sizes, and then checks its bytes
   only. It reports how many words this affects.
