@@ -135,7 +135,7 @@ move by a few hundred picoseconds between ABC runs.
 | `rz_l1` | not finished, stopped after 11 minutes | 2 | | | |
 | `rz_l2_bank` | not finished, stopped after 4 minutes | 17 | | | |
 
-In `rz_mem_port`, 6,399 endpoints fail (total negative slack 31.4 ns x 1,000).
+In `rz_mem_port`, 6,399 endpoints fail, with a total negative slack of -31.4 us.
 The worst paths are only six gates deep, but single gates take 2 to 4.5 ns
 because they drive hundreds of loads without buffers, so these paths need
 buffering before they say much about the RTL. The worst endpoint groups are
@@ -146,7 +146,7 @@ RAM, `u_owt.next_q` and the table's head, tail and drain counters, all between
 These runs were made with `make synth` while the machine was shared and
 heavily loaded (load average 25 to 40 on 8 cores). A unit that did not finish
 was not given a second try, except `rz_mem_port`, which finished in 20 minutes
-on its second run.
+on its second run (1,183 s).
 
 ## Known issues
 
