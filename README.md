@@ -164,13 +164,17 @@ on its second run (1,183 s).
   out-of-range loop bound, or a default that every field overwrites), and
   others show gaps in the tests (M021 turns off the L2's PLRU update). None
   has been proved equivalent or covered by a new test yet.
-- The CI time has not been measured since builds, lint and tests were made
-  to run side by side. The one clean-clone run was made while the machine
-  was shared and heavily loaded (load average 30 to 40 on 8 cores, memory
-  nearly full), and its build stage had not finished after an hour. Its lint
-  stage took 20 minutes there for 191 s of CPU. The aim is ten minutes on 8
-  cores, and the time on 2 cores is not known yet. The serial flow before
-  took 51 minutes on this machine.
+- The aim of ten minutes for `bash .ci/run` on 8 cores is not shown to be
+  met. One clean-clone run was made while the machine was shared and heavily
+  loaded (load average 30 to 40 on 8 cores, memory nearly full). Its build
+  stage took 74 minutes and its lint stage 20 minutes, side by side, and the
+  two used 4,659 s of CPU together (4,468 s for the builds), with at most
+  12.3 GB in the CI's processes. The run then stopped making progress because
+  `.ci/run` waited for its own memory sampler, which is fixed, so test, elab
+  and mutants were not timed. From the CPU time alone the builds need at
+  least 9 minutes on 8 cores and 37 minutes on 2 cores. These are estimates,
+  not runs, and the CPU time of a loaded machine is somewhat inflated. The
+  serial flow before took 51 minutes on this machine.
 - A line read that finds a partial line in the L2 writes the dirty bytes back
   and refetches the line instead of merging the fill.
 - The throughput figure comes from each CU streaming its own lines, not from
