@@ -102,9 +102,9 @@ C++ with `-O1` (`VERILATOR_OPT`) instead of Verilator's default `-Os`. A single 
 `make test-l2 L2_TESTS=walk_flush` or `make test-top TB_CONFIGS=4x2`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
-binary while lint and elab run beside the builds, then runs `make test` and
-`make mutants`, prints the time of each stage and ends with one
-`N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
+binary with lint beside the builds, then runs `make test` with elab beside it,
+then `make mutants`. It prints the time, CPU time and peak memory of each
+stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
 `read_slang` on the path.
 
 ## Synthesis
