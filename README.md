@@ -110,9 +110,9 @@ C++ with `-O1` (`VERILATOR_OPT`) instead of Verilator's default `-Os`. A single 
 `make test-l2 L2_TESTS=walk_flush` or `make test-top TB_CONFIGS=4x2`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
-binary while lint and elab run beside the builds, then runs `make test` and
-`make mutants`, prints the time of each stage and ends with one
-`N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
+binary with lint beside the builds, then runs `make test` with elab beside it,
+then `make mutants`. It prints the time, CPU time and peak memory of each
+stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
 `read_slang` on the path.
 
 ## Synthesis
@@ -138,14 +138,23 @@ move by a few hundred picoseconds between ABC runs.
 | Unit | Cells | RAM black boxes | Area without RAMs (um2) | Worst setup slack | Worst path |
 |---|---|---|---|---|---|
 | `rz_ctrl` | 1,335 | 0 | 156.3 | +438.3 ps | `bank_err_valid_i[6]` to `capture_addr_q` |
-| `rz_mem_port` | not finished in 20 minutes | 3 | | | |
+| `rz_mem_port` | 29,492 | 3 | 4,564.3 | -6,585.3 ps | `u_wbq.u_arb.priority_q` to `u_owt.tag_q` |
 | `rz_xbar` | not finished in 20 minutes | 0 | | | |
 | `rz_l1` | not finished, stopped after 11 minutes | 2 | | | |
 | `rz_l2_bank` | not finished, stopped after 4 minutes | 17 | | | |
 
+In `rz_mem_port`, 6,399 endpoints fail, with a total negative slack of -31.4 us.
+The worst paths are only six gates deep, but single gates take 2 to 4.5 ns
+because they drive hundreds of loads without buffers, so these paths need
+buffering before they say much about the RTL. The worst endpoint groups are
+`u_owt.tag_q`, `u_wbq.line_q`, the write data of the outstanding-write table's
+RAM, `u_owt.next_q` and the table's head, tail and drain counters, all between
+-4.7 and -6.6 ns.
+
 These runs were made with `make synth` while the machine was shared and
-heavily loaded (load average about 35 on 8 cores), which is why four units did
-not finish.
+heavily loaded (load average 25 to 40 on 8 cores). A unit that did not finish
+was not given a second try, except `rz_mem_port`, which finished in 20 minutes
+on its second run (1,183 s).
 
 ## Known issues
 
@@ -157,8 +166,17 @@ not finish.
   out-of-range loop bound, or a default that every field overwrites), and
   others show gaps in the tests (M021 turns off the L2's PLRU update). None
   has been proved equivalent or covered by a new test yet.
-- `bash .ci/run` took 51 minutes on a clean clone on this machine, most of
-  it in the mutant runs, against an aim of ten.
+- The aim of ten minutes for `bash .ci/run` on 8 cores is not shown to be
+  met. One clean-clone run was made while the machine was shared and heavily
+  loaded (load average 30 to 40 on 8 cores, memory nearly full). Its build
+  stage took 74 minutes and its lint stage 20 minutes, side by side, and the
+  two used 4,659 s of CPU together (4,468 s for the builds), with at most
+  12.3 GB in the CI's processes. The run then stopped making progress because
+  `.ci/run` waited for its own memory sampler, which is fixed, so test, elab
+  and mutants were not timed. From the CPU time alone the builds need at
+  least 9 minutes on 8 cores and 37 minutes on 2 cores. These are estimates,
+  not runs, and the CPU time of a loaded machine is somewhat inflated. The
+  serial flow before took 51 minutes on this machine.
 - The throughput figure comes from each CU streaming its own lines, not from
   uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
   bank only 0.4 flits per cycle, because a CU's next head waits for the
@@ -174,8 +192,10 @@ not finish.
   4x2), so they do not show that promotion works. The directed `promo_*`
   tests do: on that design every one of them fails except
   `promo_acquire_latency`.
-- Only `rz_ctrl` has been synthesized and timed. The other four units did
-  not finish (see Synthesis). Coverage and formal runs are not set up yet.
+- Only `rz_ctrl` and `rz_mem_port` have been synthesized and timed, and
+  `rz_mem_port` fails 2.5 ns by up to 6.6 ns before any buffering. The other
+  units did not finish (see Synthesis). Coverage and formal runs are not set
+  up yet.
 - The reference model stops ordering a word's atomics once the word also
   gets a plain store or atomics of two sizes, and then checks its bytes
   only. It reports how many words this affects.
