@@ -9,7 +9,7 @@ L2_RTL := $(L2_COMMON) $(addprefix $(CURDIR)/,$(shell cat $(CURDIR)/rtl/det/rz_d
 L2_TB := $(CURDIR)/dv/l2/tb_rz_l2_bank.sv
 L2_SEED ?= 1
 L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full atomic_rate latency throughput random \
-  random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race
+  random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race plru_reuse
 # Lint builds, CUs x banks x bank index
 L2_LINT_BUILDS := 16x8x5 4x2x1 2x1x0
 

@@ -1499,6 +1499,183 @@ module tb_rz_l2_bank;
     read_back("walk_race");
   endtask
 
+  // Replacement order of one set. The testbench keeps its own tree PLRU of
+  // the set (16 ways, 15 nodes, a node of 1 sends the victim to the upper
+  // half) and predicts from it whether each read hits.
+  localparam int unsigned ReuseWays = 16;
+  localparam int unsigned ReuseSet = 41;
+
+  bit          reuse_node   [ReuseWays-1];
+  bit          reuse_valid  [ReuseWays];
+  bit          reuse_pending[ReuseWays];
+  int unsigned reuse_tag    [ReuseWays];
+  int unsigned reuse_hits = 0;
+  int unsigned reuse_misses = 0;
+
+  function automatic int unsigned reuse_tree_victim();
+    int unsigned node;
+    int unsigned low;
+    int unsigned span;
+    node = 0;
+    low  = 0;
+    span = ReuseWays;
+    while (span > 1) begin
+      span = span / 2;
+      if (reuse_node[node]) begin
+        low  = low + span;
+        node = 2 * node + 2;
+      end else begin
+        node = 2 * node + 1;
+      end
+    end
+    return low;
+  endfunction
+
+  function automatic void reuse_touch(int unsigned way);
+    int unsigned node;
+    int unsigned low;
+    int unsigned span;
+    bit upper;
+    node = 0;
+    low  = 0;
+    span = ReuseWays;
+    while (span > 1) begin
+      span = span / 2;
+      upper = (way >= low + span);
+      reuse_node[node] = !upper;
+      if (upper) begin
+        low  = low + span;
+        node = 2 * node + 2;
+      end else begin
+        node = 2 * node + 1;
+      end
+    end
+  endfunction
+
+  // An invalid way first, then the tree's victim unless it waits for a
+  // fill, then the lowest way without a fill in flight
+  function automatic int unsigned reuse_victim();
+    int unsigned way;
+    for (int unsigned w = 0; w < ReuseWays; w++) begin
+      if (!reuse_valid[w] && !reuse_pending[w]) return w;
+    end
+    way = reuse_tree_victim();
+    if (!reuse_pending[way]) return way;
+    for (int unsigned w = 0; w < ReuseWays; w++) begin
+      if (!reuse_pending[w]) return w;
+    end
+    return ReuseWays;
+  endfunction
+
+  function automatic int reuse_find(int unsigned tag);
+    for (int unsigned w = 0; w < ReuseWays; w++) begin
+      if (reuse_valid[w] && reuse_tag[w] == tag) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic int unsigned reuse_install(int unsigned tag);
+    int unsigned way;
+    way = reuse_victim();
+    reuse_valid[way] = 1'b1;
+    reuse_tag[way] = tag;
+    reuse_touch(way);
+    return way;
+  endfunction
+
+  // One read at a time, so a miss shows as one more memory read
+  task automatic reuse_read(int unsigned tag, string what);
+    int way;
+    int unsigned reads_before;
+    bit missed;
+    way = reuse_find(tag);
+    reads_before = mem_reads;
+    read(tag % NumCu, make_line(tag, ReuseSet));
+    run_until_idle(what);
+    missed = (mem_reads != reads_before);
+    if (missed != (way < 0)) begin
+      fail($sformatf("%s: tag %0d %s, the PLRU model has it %s", what, tag,
+                     missed ? "missed" : "hit", (way < 0) ? "evicted" : $sformatf("in way %0d", way)));
+    end
+    if (way < 0) begin
+      void'(reuse_install(tag));
+      reuse_misses++;
+    end else begin
+      reuse_touch(way);
+      reuse_hits++;
+    end
+  endtask
+
+  task automatic reuse_wait_read(int unsigned reads_before, string what);
+    longint unsigned start;
+    start = cycle;
+    while (mem_reads == reads_before) begin
+      @(posedge clk);
+      if (cycle - start > 500) begin
+        fail({what, ": no memory read"});
+        return;
+      end
+    end
+  endtask
+
+  task automatic test_plru_reuse();
+    int unsigned way;
+    int unsigned fresh;
+    int unsigned tag;
+    int unsigned reads_before;
+    foreach (reuse_valid[w]) begin
+      reuse_valid[w] = 1'b0;
+      reuse_pending[w] = 1'b0;
+    end
+    foreach (reuse_node[n]) reuse_node[n] = 1'b0;
+
+    // Fill the set, then keep six lines hot while new lines stream through
+    for (int unsigned t = 0; t < ReuseWays; t++) reuse_read(t, "plru fill");
+    fresh = ReuseWays;
+    for (int unsigned round = 0; round < 12; round++) begin
+      for (int unsigned k = 0; k < 6; k++) reuse_read(2 * k + 1, "plru hot");
+      reuse_read(fresh, "plru stream");
+      reuse_read(fresh + 1, "plru stream");
+      fresh = fresh + 2;
+    end
+
+    // Random reuse over 24 tags, half the reads to a hot quarter
+    for (int unsigned n = 0; n < 300; n++) begin
+      if ($urandom_range(1)) tag = 100 + $urandom_range(5);
+      else tag = 100 + $urandom_range(23);
+      reuse_read(tag, "plru random");
+    end
+
+    // A system atomic that hits refetches its line into the same way, and a
+    // miss to the set while that fill is held must pick its victim from the
+    // tree as touched by the atomic. We first hit an upper-half way, so the
+    // victim and the atomic's way are in the lower half.
+    for (int unsigned round = 0; round < 4; round++) begin
+      reuse_read(reuse_tag[ReuseWays-1-round], "plru upper hit");
+      way = reuse_tree_victim();
+      hold_fills = 1'b1;
+      reads_before = mem_reads;
+      atomic_sys(round, make_line(reuse_tag[way], ReuseSet), 8, RZ_AMO_ADD, 1'b1, 64'd1);
+      reuse_wait_read(reads_before, "plru system atomic");
+      reuse_pending[way] = 1'b1;
+      reuse_touch(way);
+      reads_before = mem_reads;
+      read(NumCu - 1, make_line(200 + round, ReuseSet));
+      reuse_wait_read(reads_before, "plru miss behind the atomic");
+      reuse_pending[reuse_install(200 + round)] = 1'b1;
+      hold_fills = 1'b0;
+      run_until_idle("plru held fills");
+      foreach (reuse_pending[w]) reuse_pending[w] = 1'b0;
+      // The two replays touch in either order, so we read every way in
+      // order, which sets the whole tree again.
+      for (int unsigned w = 0; w < ReuseWays; w++) reuse_read(reuse_tag[w], "plru after the atomic");
+    end
+    $display("INFO plru_reuse: %0d hits and %0d misses as the model predicted", reuse_hits,
+             reuse_misses);
+    if (reuse_hits == 0 || reuse_misses == 0) fail("plru_reuse saw no hit or no miss");
+    read_back("plru_reuse");
+  endtask
+
   // Main
   string test_name;
 
@@ -1542,6 +1719,7 @@ module tb_rz_l2_bank;
       "walk_dr17": test_walk_dr17();
       "sys_atomic": test_sys_atomic();
       "walk_race": test_walk_race();
+      "plru_reuse": test_plru_reuse();
       default: fail({"unknown test ", test_name});
     endcase
 
