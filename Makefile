@@ -63,18 +63,23 @@ test:
 	  fi; \
 	done; exit $$rc
 
-# Deliberate one-line faults, each applied to a copy of the tree. A survivor
-# is reported as a known issue, and a row that does not build fails.
-MUTANT_JOBS ?= 4
+# Deliberate one-line faults, each applied to a copy of the tree and run
+# against the one test its row names. A survivor is reported as a known issue,
+# and a row that does not build or runs out of time fails.
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	@tail -n +2 dv/mutants/mutants.tsv | cut -f1 | \
-	  xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh > $(BUILD)/mutants/results.txt; \
+	@start=$$(date +%s); \
+	awk -F'\t' '$$1 ~ /^M[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE) | \
+	  MUTANT_TABLE=$(MUTANT_TABLE) xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh > $(BUILD)/mutants/results.txt; \
 	sort $(BUILD)/mutants/results.txt | awk '\
-	  / killed$$/ { sub(/: killed$$/, ""); print "PASS mutant " $$0 ": killed"; next } \
-	  / survived$$/ { sub(/: survived$$/, ""); print "KNOWN mutant " $$0 ": survived"; next } \
+	  / killed in [0-9]+ s$$/ { print "PASS mutant " $$0; next } \
+	  / survived in [0-9]+ s$$/ { print "KNOWN mutant " $$0; next } \
 	  { print "FAIL mutant " $$0; bad = 1 } \
-	  END { exit bad }'
+	  END { exit bad }'; rc=$$?; \
+	echo "mutants: $$(grep -c . $(BUILD)/mutants/results.txt) rows in $$(($$(date +%s) - start)) s with $(MUTANT_JOBS) jobs"; \
+	exit $$rc
 
 clean:
 	rm -rf $(BUILD)

@@ -3,6 +3,7 @@
 CTRL_BUILD := $(CURDIR)/build/ctrl
 CTRL_SRC := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/ctrl/rz_ctrl.sv dv/ctrl/tb_rz_ctrl.sv \
   dv/ctrl/rz_ctrl_test.c)
+CTRL_SEED ?= 1
 
 .PHONY: test-ctrl
 
@@ -15,7 +16,7 @@ $(CTRL_BUILD)/Vtb_rz_ctrl: $(CTRL_SRC) $(CURDIR)/sw/rz_scc_regs.h $(CURDIR)/dv/c
 
 test-ctrl: $(CTRL_BUILD)/Vtb_rz_ctrl
 	@log=$(CTRL_BUILD)/regs.log; \
-	$(CTRL_BUILD)/Vtb_rz_ctrl +verilator+rand+reset+2 +verilator+seed+1 > $$log 2>&1; status=$$?; \
+	$(CTRL_BUILD)/Vtb_rz_ctrl +verilator+rand+reset+2 +verilator+seed+$(CTRL_SEED) > $$log 2>&1; status=$$?; \
 	if [ $$status = 0 ] && grep -q "^PASS ctrl/regs " $$log; then \
 	  grep "^PASS ctrl/regs " $$log; \
 	else \

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults for some units and append them to the mutant table.
-# Usage: dv/mutants/draw.sh COUNT UNIT... with UNIT one of l1 xbar l2 mem ctrl
+# Usage: dv/mutants/draw.sh COUNT UNIT... with UNIT one of l1 xbar l2 mem ctrl det
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
@@ -87,8 +87,14 @@ mutate() {
 operators=(eq_to_ne ne_to_eq and_to_or or_to_and plus_to_minus minus_to_plus bitwise_swap
   drop_negation const_swap off_by_one drop_term invert_condition)
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\told\tnew\toperator\ttest\n' > "$table"
-next=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+if [ ! -f "$table" ]; then
+  printf '# Deliberate test bugs, each applied to a copy of the tree by run.sh, never to the product\n' > "$table"
+  printf 'id\tunit\tfile\tline\told\tnew\toperator\ttest\toutcome\n' >> "$table"
+fi
+next_id() {
+  awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table"
+}
+next=$(next_id)
 pool=$(mktemp)
 trap 'rm -f "$pool"' EXIT
 
@@ -111,12 +117,12 @@ for unit in "$@"; do
           if [ "$new" != "$old" ]; then choice=$op; break; fi
         done
         [ -n "$choice" ] || continue
-        printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t%s\ttest-%s\n' \
+        printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t%s\ttest-%s\tnot run\n' \
           "$next" "$unit" "$file" "$line" "$old" "$new" "$choice" "$unit" >> "$table"
         echo "M$(printf %03d "$next") $file:$line $choice"
         next=$((next + 1))
         want=$((want - 1))
       done || true
-    next=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+    next=$(next_id)
   done
 done

@@ -7,14 +7,16 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 limit=${MUTANT_TIMEOUT:-1800}
+opt=${MUTANT_OPT:--O0}
 id=$1
+started=$(date +%s)
 
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
 if [ -z "$row" ]; then
   echo "$id not in $table"
   exit 2
 fi
-IFS=$'\t' read -r _ unit file line old new operator test <<< "$row"
+IFS=$'\t' read -r _ unit file line old new operator test _ <<< "$row"
 target=${2:-$test}
 
 # Fresh copy of the product files, without builds or history
@@ -39,8 +41,12 @@ LINE=$line NEW=$new perl -i -pe 'if ($. == $ENV{LINE}) { /^(\s*)/; $_ = "$1$ENV{
 # A kill is a test that ran and failed, shown by a FAIL line that is not
 # about a build log. Anything else that stops make is a harness or build error.
 # The test field may carry make variables after the target name.
+# The C++ optimisation level reaches the Verilator build through MAKEFLAGS.
+# A mutant build runs its test once, so -O0 wins: the L2 bank builds in about
+# a minute instead of nine, and its tests still take seconds.
 # shellcheck disable=SC2086
-timeout "$limit" make -C "$work" --no-print-directory $target > "$work/run.log" 2>&1
+timeout "$limit" make -C "$work" --no-print-directory $target \
+  OPT_FAST="$opt" OPT_SLOW="$opt" OPT_GLOBAL="$opt" > "$work/run.log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   result="timeout"
@@ -51,5 +57,5 @@ elif [ $status -ne 0 ]; then
 else
   result="survived"
 fi
-echo "$id $unit $file:$line $operator $target: $result"
+echo "$id $unit $file:$line $operator $target: $result in $(($(date +%s) - started)) s"
 [ "$result" = killed ]
