@@ -1,6 +1,7 @@
 # L1 data cache unit testbench
 
 L1_BUILD := $(CURDIR)/build/l1
+L1_TIMEOUT ?= 600
 L1_COMMON := rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv rtl/common/rz_rr_arb.sv \
 	rtl/common/rz_ram_sp.sv rtl/common/rz_ram_1r1w.sv rtl/common/rz_plru_tree.sv
 L1_SOURCES := $(L1_COMMON) $(shell cat $(CURDIR)/rtl/l1/rz_l1.f) $(CURDIR)/rtl/l1/rz_l1.f $(CURDIR)/dv/l1/tb_l1.sv
@@ -28,7 +29,7 @@ test-l1: $(foreach c,$(L1_CONFIGS),$(L1_BUILD)/$(c)/Vtb_l1)
 	  for entry in $$tests; do \
 	    name=$${entry%%:*}; seed=1; [ "$$name" != "$$entry" ] && seed=$${entry##*:}; \
 	    log=$(L1_BUILD)/$$config/$$name-$$seed.log; \
-	    timeout 600 $(L1_BUILD)/$$config/Vtb_l1 +test=$$name +seed=$$seed +verilator+rand+reset+2 \
+	    timeout $(L1_TIMEOUT) $(L1_BUILD)/$$config/Vtb_l1 +test=$$name +seed=$$seed +verilator+rand+reset+2 \
 	      +verilator+seed+$$seed > $$log 2>&1; \
 	    if grep -q "^PASS $$name" $$log && ! grep -q "%Error\|Assertion failed" $$log; then \
 	      echo "PASS l1 $$config $$name seed $$seed"; \
