@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equivalent to the original with eqy.
-# Usage: dv/mutants/equiv.sh ID TOP. TOP is the module compared, the one that
-# holds the mutant's line or one above it. Prints equivalent, different or
-# undecided, and exits 0 only for equivalent.
+# Prove a surviving mutant equivalent to the original, by Yosys or eqy.
+# Usage: dv/mutants/equiv.sh ID TOP [NET...]. TOP is the module compared, the
+# one that holds the mutant's line or one above it. The NETs are internal
+# signals that the mutant changes on purpose. They are left unmatched, so only
+# the ports and the remaining state must agree. Prints equivalent, different
+# or undecided, and exits 0 only for equivalent. A run out of time is
+# undecided.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -10,6 +13,7 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 limit=${EQUIV_TIMEOUT:-1200}
 id=$1
 top=$2
+shift 2
 started=$(date +%s)
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -40,7 +44,14 @@ sources() {
   done
 }
 
-cat > "$work/$id.eqy" <<EQY
+printf '%s\n' "$@" > "$work/unmatched.txt"
+
+# Both netlists are flattened and compared by Yosys's equivalence passes, the
+# same ones eqy runs on each of its partitions. With EQUIV_TOOL=eqy the
+# comparison goes through eqy instead, which took over 20 minutes just to
+# partition the crossbar's response mux on a loaded machine.
+if [ "${EQUIV_TOOL:-yosys}" = eqy ]; then
+  cat > "$work/$id.eqy" <<EQY
 [gold]
 read_slang $(sources "$root") --top $top
 prep -top $top
@@ -57,17 +68,48 @@ opt_clean
 use sat
 depth 10
 EQY
+  timeout "$limit" eqy -j "${EQUIV_JOBS:-2}" -f -d "$work/run" "$work/$id.eqy" > "$work/equiv.log" 2>&1
+  status=$?
+  proved='Successfully proved designs equivalent'
+  refuted='Failed to prove equivalence'
+else
+  # Large RAMs stay whole and are matched as cells when EQUIV_MEMORY=keep
+  map=memory_map
+  [ "${EQUIV_MEMORY:-map}" = keep ] && map="memory -nomap"
+  cat > "$work/$id.ys" <<YS
+read_slang $(sources "$root") --top $top
+prep -flatten -top $top
+$map
+rename $top gold
+design -stash gold
+read_slang $(sources "$work/gate") --top $top
+prep -flatten -top $top
+$map
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make -blacklist $work/unmatched.txt gold gate equiv
+hierarchy -top equiv
+async2sync
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
+YS
+  timeout "$limit" yosys -q -l "$work/equiv.log" "$work/$id.ys" > /dev/null 2>&1
+  status=$?
+  proved='Equivalence successfully proven'
+  refuted='Found [0-9]+ unproven'
+fi
 
-timeout "$limit" eqy -j "${EQUIV_JOBS:-2}" -f -d "$work/run" "$work/$id.eqy" > "$work/eqy.log" 2>&1
-status=$?
 if [ $status -eq 124 ]; then
   result="undecided (over $limit s)"
-elif [ $status -eq 0 ] && grep -q 'Successfully proved designs equivalent' "$work/eqy.log"; then
+elif [ $status -eq 0 ] && grep -q "$proved" "$work/equiv.log"; then
   result="equivalent"
-elif grep -q 'Failed to prove equivalence' "$work/eqy.log"; then
+elif grep -qE "$refuted" "$work/equiv.log"; then
   result="different"
 else
-  result="undecided (see $work/eqy.log)"
+  result="undecided (see $work/equiv.log)"
 fi
-echo "$id $unit $file:$line eqy on $top: $result in $(($(date +%s) - started)) s"
+echo "$id $unit $file:$line ${EQUIV_TOOL:-yosys} on $top: $result in $(($(date +%s) - started)) s"
 [ "$result" = equivalent ]
