@@ -41,14 +41,13 @@ LINE=$line NEW=$new perl -i -pe 'if ($. == $ENV{LINE}) { /^(\s*)/; $_ = "$1$ENV{
 # A kill is a test that ran and failed, shown by a FAIL line that is not
 # about a build log. Anything else that stops make is a harness or build error.
 # The test field may carry make variables after the target name.
-# The C++ optimisation level reaches the Verilator build through MAKEFLAGS.
 # A mutant build runs its test once, so -O0 wins: the L2 bank builds in about
 # a minute instead of nine, and its tests still take seconds.
 # The L1 testbench has its own wall-clock limit per test, which would print a
 # FAIL line, so it is turned off here and only the limit above applies.
 # shellcheck disable=SC2086
 timeout "$limit" make -C "$work" --no-print-directory $target L1_TIMEOUT=0 \
-  OPT_FAST="$opt" OPT_SLOW="$opt" OPT_GLOBAL="$opt" > "$work/run.log" 2>&1
+  VERILATOR_OPT="$opt" > "$work/run.log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   result="timeout"
