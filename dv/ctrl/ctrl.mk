@@ -4,7 +4,8 @@ CTRL_BUILD := $(CURDIR)/build/ctrl
 CTRL_SRC := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/ctrl/rz_ctrl.sv dv/ctrl/tb_rz_ctrl.sv \
   dv/ctrl/rz_ctrl_test.c)
 CTRL_BINARIES := $(CTRL_BUILD)/Vtb_rz_ctrl
-CTRL_RESULTS := $(CTRL_BUILD)/regs.1.result
+CTRL_SEED ?= 1
+CTRL_RESULTS := $(CTRL_BUILD)/regs.$(CTRL_SEED).result
 
 .PHONY: test-ctrl
 
@@ -17,7 +18,7 @@ $(CTRL_BUILD)/Vtb_rz_ctrl: $(CTRL_SRC) $(CURDIR)/sw/rz_scc_regs.h $(CURDIR)/dv/c
 
 $(CTRL_RESULTS): $(CTRL_BUILD)/Vtb_rz_ctrl FORCE
 	@log=$(CTRL_BUILD)/regs.log; \
-	if $(CTRL_BUILD)/Vtb_rz_ctrl +verilator+rand+reset+2 +verilator+seed+1 > $$log 2>&1 \
+	if $(CTRL_BUILD)/Vtb_rz_ctrl +verilator+rand+reset+2 +verilator+seed+$(CTRL_SEED) > $$log 2>&1 \
 	    && grep -q "^PASS ctrl/regs " $$log; then \
 	  grep "^PASS ctrl/regs " $$log; \
 	else \
