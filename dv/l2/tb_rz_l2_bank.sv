@@ -943,15 +943,34 @@ module tb_rz_l2_bank;
     return (expected.size() == 0) && (answers.size() == 0);
   endfunction
 
+  // A stalled bank is caught by the stall limit long before the overall
+  // limit, which keeps a hung run (a mutant, say) short.
   task automatic run_until_idle(string name, longint unsigned limit = 400000);
     longint unsigned start;
+    longint unsigned last_change;
+    longint unsigned stall_limit;
+    longint unsigned activity;
+    longint unsigned seen;
+    if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 20000;
     start = cycle;
+    last_change = cycle;
+    seen = 0;
     while (!idle()) begin
       @(posedge clk);
+      activity = longint'(commits) + longint'(responses) + longint'(mem_reads) + longint'(mem_wbs);
+      if (activity != seen) begin
+        seen = activity;
+        last_change = cycle;
+      end
       if (cycle - start > limit) begin
         fail($sformatf(
              "%s: no progress after %0d cycles, %0d responses missing", name, limit, expected.size()
              ));
+        return;
+      end
+      if (cycle - last_change > stall_limit) begin
+        fail($sformatf("%s: nothing committed, answered or sent to memory for %0d cycles, %0d responses missing",
+                       name, stall_limit, expected.size()));
         return;
       end
     end
