@@ -131,7 +131,7 @@ move by a few hundred picoseconds between ABC runs.
 |---|---|---|---|---|---|
 | `rz_ctrl` | 1,335 | 0 | 156.3 | +438.3 ps | `bank_err_valid_i[6]` to `capture_addr_q` |
 | `rz_mem_port` | 29,492 | 3 | 4,564.3 | -6,585.3 ps | `u_wbq.u_arb.priority_q` to `u_owt.tag_q` |
-| `rz_xbar` | not finished in 20 minutes | 0 | | | |
+| `rz_xbar` | 1,823,299 | 0 | 297,045.8 | -9,621.2 ps | `cu_req_bank_i[47]` to `u_req_net.g_bank[2].u_bank.g_cu[0].u_normal.storage_q[1]` |
 | `rz_l1` | not finished, stopped after 11 minutes | 2 | | | |
 | `rz_l2_bank` | not finished, stopped after 4 minutes | 17 | | | |
 
@@ -143,10 +143,15 @@ buffering before they say much about the RTL. The worst endpoint groups are
 RAM, `u_owt.next_q` and the table's head, tail and drain counters, all between
 -4.7 and -6.6 ns.
 
+In `rz_xbar`, the total negative slack is -2,075 us. The run listed only its
+first 1,000 failing endpoints, all in the normal-lane crosspoint storage
+(`u_req_net.g_bank[*].u_bank.g_cu[*].u_normal.storage_q`), which ends paths
+from the CU request ports.
+
 These runs were made with `make synth` while the machine was shared and
-heavily loaded (load average 25 to 40 on 8 cores). A unit that did not finish
-was not given a second try, except `rz_mem_port`, which finished in 20 minutes
-on its second run (1,183 s).
+heavily loaded (load average 25 to 40 on 8 cores). `rz_l1` and `rz_l2_bank` were stopped early on
+their first try and not tried again. `rz_mem_port` and `rz_xbar` ran past 20
+minutes on the first try and finished on the second (1,183 s and 1,170 s).
 
 ## Known issues
 
@@ -181,8 +186,9 @@ on its second run (1,183 s).
   uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
   bank only 0.4 flits per cycle, because a CU's next head waits for the
   previous one's commit.
-- Only `rz_ctrl` and `rz_mem_port` have been synthesized and timed, and
-  `rz_mem_port` fails 2.5 ns by up to 6.6 ns before any buffering. The other
+- Only `rz_ctrl`, `rz_mem_port` and `rz_xbar` have been synthesized and
+  timed. The memory port and the crossbar fail 2.5 ns by up to 6.6 ns and
+  9.6 ns before any buffering. The other
   units did not finish (see Synthesis). Coverage and formal runs are not set
   up yet.
 - The reference model stops ordering a word's atomics once the word also
