@@ -111,7 +111,8 @@ test:
 	exit $$rc
 
 # Deliberate one-line faults, each applied to a copy of the tree and run
-# against the one test its row names. A survivor is reported as a known issue,
+# against the one test its row names. Rows settled by a proof or a waiver are
+# listed, not run. A survivor is reported as a known issue,
 # and a row that does not build or runs out of time fails. The rows share this
 # make's job slots through the jobserver.
 MUTANT_JOBS ?= $(JOBS)
@@ -119,7 +120,8 @@ MUTANT_TABLE ?= dv/mutants/mutants.tsv
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	+@start=$$(date +%s); \
-	awk -F'\t' '$$1 ~ /^M[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE) | \
+	awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$9 ~ /^(equivalent|waived)/ { print "NOTE mutant " $$1 " not run: " $$9 }' $(MUTANT_TABLE); \
+	awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$9 !~ /^(equivalent|waived)/ { print $$1 }' $(MUTANT_TABLE) | \
 	  MUTANT_TABLE=$(MUTANT_TABLE) xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh > $(BUILD)/mutants/results.txt; \
 	sort $(BUILD)/mutants/results.txt | awk '\
 	  / killed in [0-9]+ s$$/ { print "PASS mutant " $$0; next } \
