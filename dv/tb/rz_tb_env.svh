@@ -63,10 +63,13 @@ class rz_tb_env;
 
   function void step_reset();
     if (reset_hold == 0) return;
+    // The release comes at a later falling edge than the assertion, so a
+    // hold of one cycle still resets the block
     if (!in_reset) begin
       vif.rst_n = 1'b0;
       in_reset = 1'b1;
       abandon_all();
+      return;
     end
     reset_hold--;
     if (reset_hold == 0) begin
