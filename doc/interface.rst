@@ -423,6 +423,10 @@ visits. When only system atomics compete for a bank, every walk ahead is one
 fill of an atomic's line and one memory drain, so an atomic waits for at most
 ``num_cu`` fills and drains (16 of each in the default build).
 
+A maintenance command adds one full walk to these bounds. While a bank has a
+maintenance walk queued or running, system-scope fences and atomics at that
+bank are retried, and they take their turns once it has finished.
+
 Errors
 ------
 
