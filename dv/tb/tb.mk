@@ -46,6 +46,7 @@ $(TB_BUILD)/%/rz_tb_regs.o: $(TB_ROOT)/dv/tb/rz_tb_regs.c $(TB_REGS_INC)/rz_scc_
 	$(TB_CC) $(TB_CFLAGS) -I$(TB_REGS_INC) -c $< -o $@
 
 $(TB_BUILD)/%/Vrz_tb_top: $(TB_RTL_DEPS) $(TB_SV_DEPS) $(TB_BUILD)/%/rz_ref.o $(TB_BUILD)/%/rz_tb_regs.o
+	@rm -f $@
 	+@cd $(TB_ROOT) && $(TB_VERILATOR) --binary --timing --assert $(VERILATOR_BUILD) \
 	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	  +define+TB_NUM_CU=$(call tb_cus,$*) +define+TB_NUM_BANKS=$(call tb_banks,$*) \

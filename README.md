@@ -39,12 +39,15 @@ control block, all on one clock.
   dirty masks with partial lines, four data sub-banks with a write-retire
   buffer, 64 MSHRs with ordered target lists, writes acknowledged on joining a
   list, retry at the crosspoint head with owed MSHRs handed out round-robin,
-  and an atomic unit (add, signed and unsigned min and max, exchange,
+  reads of a partial line that merge the fill under the dirty bytes, and an
+  atomic unit (add, signed and unsigned min and max, exchange,
   compare-and-swap, load and store, 4 and 8 bytes) with same-line forwarding.
 - System scope at the banks: a walk engine in every bank (flush, invalidate)
-  that runs beside traffic and revisits ways with a fill in flight, system
-  fences that walk every bank and drain the memory ports, and system-scope
-  atomics that read their line from memory and write their result through.
+  that runs beside traffic, holds the ways of its set until it has visited
+  them and revisits ways with a fill in flight, system fences that walk every
+  bank and drain the memory ports, system-scope atomics that read their line
+  from memory and write their result through, and round-robin walk turns so
+  that every wait for the engine is bounded.
 - Memory port: AXI4 reads on one ID per MSHR with out-of-order and interleaved
   data, write-back queue freed at the last W beat, a 128-entry
   outstanding-write table, reads held behind write-backs of the same line, and
@@ -55,9 +58,11 @@ control block, all on one clock.
   command (flush, invalidate-all) that runs beside traffic, and wrapping
   event counters for promotions, drain commands and evictions of detector
   entries with pending CUs. `sw/rz_scc_regs.h` is the C register header.
-- Scope-mismatch detector slice (`rtl/det/`): per-half pending, writer and
-  seen masks, eviction wait, fresh drains and a promotion buffer. It is tested
-  on its own (`make test-det`) and is not yet wired into the banks.
+- Scope-mismatch detector, one slice per bank, looked up in the tag stage
+  beside the L2 tags: per-half pending, writer and seen masks, eviction wait,
+  fresh drains, drain commands and drain-done on the reserved lanes, and a
+  promotion buffer that releases parked acquires oldest first. The L1
+  flash-invalidates before it delivers a flagged response.
 - Verification: a C reference model over DPI that checks the three rules of
   the memory model, a SystemVerilog top-level testbench with an AXI memory
   model of 200 cycles latency, unit testbenches, rumur models of the promotion
@@ -163,48 +168,45 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
 
 ## Known issues
 
-- A walk has no bound on its wait for a way whose line keeps getting a new
-  MSHR, and a system atomic retries while an MSHR for its line is active.
-  Neither was seen in the tests.
-- Eleven of the 30 mutants survive their tests: M003, M006, M009, M011,
-  M015, M019, M021, M022, M024, M027 and M028. Several look equivalent (an
-  out-of-range loop bound, or a default that every field overwrites), and
-  others show gaps in the tests (M021 turns off the L2's PLRU update). None
-  has been proved equivalent or covered by a new test yet.
-- The aim of ten minutes for `bash .ci/run` on 8 cores is not shown to be
-  met. One clean-clone run was made while the machine was shared and heavily
-  loaded (load average 30 to 40 on 8 cores, memory nearly full). Its build
-  stage took 74 minutes and its lint stage 20 minutes, side by side, and the
-  two used 4,659 s of CPU together (4,468 s for the builds), with at most
-  12.3 GB in the CI's processes. The run then stopped making progress because
-  `.ci/run` waited for its own memory sampler, which is fixed, so test, elab
-  and mutants were not timed. From the CPU time alone the builds need at
-  least 9 minutes on 8 cores and 37 minutes on 2 cores. These are estimates,
-  not runs, and the CPU time of a loaded machine is somewhat inflated. The
-  serial flow before took 51 minutes on this machine.
-- The throughput figure comes from each CU streaming its own lines, not from
-  uniformly random addresses. With 2 CUs and 1 bank the crossbar offers a
-  bank only 0.4 flits per cycle, because a CU's next head waits for the
-  previous one's commit.
+- `bash .ci/run` misses its aim of ten minutes on 8 cores. See the CI line
+  under Measured results for the best figure and the 2-core estimate. The
+  16x8 top-level build alone takes about eleven minutes.
 - With fifteen CUs streaming load misses to one bank at 16x8, a promoted
-  acquire whose drain goes to that bank took 758 to 1,205 cycles, and the
+  acquire whose drain goes to that bank took 758 to 1,205 cycles, because the
   bank's outstanding reads fell from 64 to between 1 and 4 while it waited.
-  The results were correct. This was a single run of `promo_drain_mshr_full`
-  by hand at 16x8 (the list runs it at 4x2, where it takes about 60 cycles),
-  and the cause is not known yet.
-- The random runs with wg scope on shared words (`rand_wg_*`) also passed
-  on the design from before the detector was wired (seeds 11, 12 and 21 at
-  4x2), so they do not show that promotion works. The directed `promo_*`
-  tests do: on that design every one of them fails except
-  `promo_acquire_latency`.
-- Only `rz_ctrl`, `rz_mem_port` and `rz_xbar` have been synthesized and
-  timed. The memory port and the crossbar fail 2.5 ns by up to 6.6 ns and
-  9.6 ns before any buffering. The other
-  units did not finish (see Synthesis). Coverage and formal runs are not set
-  up yet.
-- The reference model stops ordering a word's atomics once the word also
-  gets a plain store or atomics of two sizes, and then checks its bytes
-  only. It reports how many words this affects.
+  The data was correct. Freed MSHRs appear to stay reserved for owed CUs whose
+  heads were retried for other reasons. The list runs
+  `promo_drain_mshr_full` at 4x2, where it takes about 60 cycles.
+- `sys_mixed_words_s2` (4x2) is listed as known. The reference model's search
+  for an order of the atomics of a mixed word runs out of steps, so it is not
+  decided whether the design or the search is at fault.
+- `dr5_inval_promotion` passes, but it still passed with the detector cleared
+  at the start or the end of a maintenance walk (tried on copies), so it does
+  not yet show that invalidate-all leaves the detector alone.
+- The random runs with wg scope on shared words (`rand_wg_*`) also passed on
+  the design from before the detector was wired, so they do not show that
+  promotion works. The directed `promo_*` tests do: on that design every one
+  of them fails except `promo_acquire_latency`.
+- `walk_starve` also passes on the bank from before the walk held its ways
+  (the worst wait there was 846 cycles against the bound of 1,536), so only
+  `sys_starve` separates the two designs.
+- No top-level test checks the event counters against an independent count,
+  and their 32-bit wrap is not tested. The detector's `full_row` unit test
+  has not been run against a planted fault.
+- Mutants M019, M022 and M028 survive their tests. Five rows (M003, M006,
+  M009, M011, M033) were proved equivalent with Yosys's `equiv_make`,
+  `equiv_simple` and `equiv_induct` through `dv/mutants/equiv.sh` rather than
+  with eqy, which did not finish partitioning M003 in 20 minutes. M009's
+  proof leaves the one signal the mutant changes unmatched.
+- `rz_l1` and `rz_l2_bank` have not been synthesized to the end, and
+  `rz_mem_port` and `rz_xbar` fail 2.5 ns before any buffering (see
+  Synthesis). No failing path has been fixed yet. Coverage and formal runs
+  are not set up yet.
+- The throughput figures count accepted requests at the CU ports. Requests
+  held in the L1's miss entries and WCB can make them overstate the banks'
+  own rate by a few percent. With 2 CUs and 1 bank the crossbar offers a bank
+  only 0.4 flits per cycle, because a CU's next head waits for the previous
+  one's commit.
 - After a mid-traffic reset the testbench checks the AXI response channels
   only for ready staying low through edge 3, because nothing can be
   outstanding at edge 4.
