@@ -46,6 +46,30 @@ sources() {
 
 printf '%s\n' "$@" > "$work/unmatched.txt"
 
+# RAM wrappers named in EQUIV_BLACKBOX are kept as cells whose port
+# directions come from their own RTL. equiv_struct merges a gold and a gate
+# instance only once their inputs are matched, and those inputs must still be
+# proven, so a mutant that changes what reaches a RAM is never hidden.
+# Without the port directions equiv_make would set the RAM outputs to undef,
+# which proves anything.
+boxed=""
+boxlib=""
+merge=""
+[ -n "${EQUIV_BLACKBOX:-}" ] && merge="
+equiv_struct"
+# equiv_induct has no model for a black box, so with EQUIV_BLACKBOX every
+# match must already be proven by equiv_simple. EQUIV_SEQ shortens its look
+# back, because at 5 steps it proved only about 20 bits a second on rz_l1.
+simple="
+equiv_simple -seq ${EQUIV_SEQ:-5}"
+for module in ${EQUIV_BLACKBOX:-}; do
+  boxed="$boxed --blackboxed-module $module"
+  boxlib="$boxlib
+read_slang $(grep -l "^module $module\b" rtl/*/*.sv) --top $module
+blackbox $module
+select -assert-any =$module/o:*"
+done
+
 # Both netlists are flattened and compared by Yosys's equivalence passes, the
 # same ones eqy runs on each of its partitions. With EQUIV_TOOL=eqy the
 # comparison goes through eqy instead, which took over 20 minutes just to
@@ -77,22 +101,21 @@ else
   map=memory_map
   [ "${EQUIV_MEMORY:-map}" = keep ] && map="memory -nomap"
   cat > "$work/$id.ys" <<YS
-read_slang $(sources "$root") --top $top
+read_slang $(sources "$root") --top $top$boxed
 prep -flatten -top $top
 $map
 rename $top gold
 design -stash gold
-read_slang $(sources "$work/gate") --top $top
+read_slang $(sources "$work/gate") --top $top$boxed
 prep -flatten -top $top
 $map
 rename $top gate
 design -stash gate
 design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
+design -copy-from gate -as gate gate$boxlib
 equiv_make -blacklist $work/unmatched.txt gold gate equiv
 hierarchy -top equiv
-async2sync
-equiv_simple -seq 5
+async2sync$merge$simple
 equiv_induct -seq 5
 equiv_status -assert
 YS
