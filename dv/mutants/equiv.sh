@@ -122,7 +122,8 @@ YS
   timeout "$limit" yosys -q -l "$work/equiv.log" "$work/$id.ys" > /dev/null 2>&1
   status=$?
   proved='Equivalence successfully proven'
-  refuted='Found [0-9]+ unproven'
+  # Only the final check refutes, equiv_simple prints its own count first
+  refuted='Found [0-9]+ unproven [$]equiv cells in .equiv_status -assert.'
 fi
 
 if [ $status -eq 124 ]; then
