@@ -3,8 +3,9 @@
 // a target RAM at {entry, slot}. After the last fill beat the replay engine
 // feeds the targets back into the pipeline in order, and the last one to leave
 // the D stage frees the entry. Freed entries go round-robin to CUs that were
-// refused one before anyone else may take them. An entry that completes a
-// partial line keeps the line's dirty mask, so its fill skips those bytes.
+// refused one before anyone else may take them, and a grant lasts until the
+// CU's next access reaches D, used or not. An entry that completes a partial
+// line keeps the line's dirty mask, so its fill skips those bytes.
 module rz_l2_mshr
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -44,9 +45,8 @@ module rz_l2_mshr
     input  logic    [  MshrIdW-1:0] join_index_i,
     input  l2_req_t                 target_i,
     input  logic                    refuse_i,
-    input  logic    [    CuIdW-1:0] refuse_cu_i,
-    input  logic                    commit_i,
-    input  logic    [    CuIdW-1:0] commit_cu_i,
+    input  logic                    visit_i,
+    input  logic    [    CuIdW-1:0] visit_cu_i,
     input  logic                    replay_done_i,
     input  logic    [  MshrIdW-1:0] replay_done_index_i,
     input  logic    [  L2SlotW-1:0] replay_done_slot_i,
@@ -163,14 +163,22 @@ module rz_l2_mshr
       ((L2CountW'(replay_done_slot_i) + 1'b1) == count_q[replay_done_index_i]);
   assign grant_owed = replay_free_o && owed_any;
 
+  // A granted CU whose access is retried for another reason, or no longer
+  // needs an entry, drops its grant at that visit. Holding it until the CU
+  // commits left freed entries idle for a whole fill while its head waited on
+  // a full target list, a walk turn or a drain. A later refusal makes the CU
+  // owed again, and an owed CU that finds a free entry on its own is paid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q  <= '0;
       grant_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCu; c++) begin
-        if (commit_i && (commit_cu_i == CuIdW'(c))) grant_q[c] <= 1'b0;
-        if (refuse_i && (refuse_cu_i == CuIdW'(c)) && !grant_q[c]) owed_q[c] <= 1'b1;
+        if (visit_i && (visit_cu_i == CuIdW'(c))) begin
+          grant_q[c] <= 1'b0;
+          if (alloc_i) owed_q[c] <= 1'b0;
+          if (refuse_i && !grant_q[c]) owed_q[c] <= 1'b1;
+        end
       end
       if (grant_owed) begin
         grant_q[owed_pick_index] <= 1'b1;
@@ -414,6 +422,16 @@ module rz_l2_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> rd_room);
   grant_backed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_count <= free_count_q);
+  grant_not_owed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_q & owed_q) == '0);
+  refuse_on_visit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refuse_i |-> visit_i && !alloc_i);
+  granted_not_refused_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refuse_i |-> !grant_q[visit_cu_i[CuW-1:0]]);
+  grant_ends_at_visit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      visit_i && grant_q[visit_cu_i[CuW-1:0]] |=> !grant_q[$past(visit_cu_i[CuW-1:0])]);
   rd_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_valid_o && !rd_ready_i && !rd_block_i |=> rd_fifo_valid && $stable(
