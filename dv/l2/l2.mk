@@ -8,7 +8,7 @@ L2_RTL := $(L2_COMMON) $(addprefix $(CURDIR)/,$(shell cat $(CURDIR)/rtl/det/rz_d
   $(shell cat $(CURDIR)/rtl/l2/rz_l2.f))
 L2_TB := $(CURDIR)/dv/l2/tb_rz_l2_bank.sv
 L2_SEED ?= 1
-L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full atomic_rate latency throughput random \
+L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full mshr_idle mshr_owed atomic_rate latency throughput random \
   random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race walk_starve sys_starve \
   merge_read merge_join merge_error merge_retire walk_maint
 # Lint builds, CUs x banks. The bank index is a port of the lint wrapper.

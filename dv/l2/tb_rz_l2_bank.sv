@@ -1237,6 +1237,122 @@ module tb_rz_l2_bank;
     read_back("mshr_full");
   endtask
 
+  // MSHR occupancy while owed CUs are held up by something else. CUs 1 to 15
+  // stream read misses with a long memory latency, and every fourth read of
+  // each goes to a hot line that all of them read, so most of those readers
+  // find its target list full. CU 0 reads the hot lines too and issues system
+  // atomics that wait for their walk turn. We average the outstanding memory
+  // reads per cycle while every streaming CU still has reads waiting.
+  localparam int unsigned IdleStreamReads = 64;
+  localparam int unsigned OccupancyBound = 56;
+  localparam int unsigned OccupancyMinWindow = 2000;
+
+  bit              measure_occupancy = 1'b0;
+  longint unsigned occupancy_sum = 0;
+  longint unsigned occupancy_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && measure_occupancy) begin
+      occupancy_sum += reads.size();
+      occupancy_cycles++;
+    end
+  end
+
+  function automatic bit streams_waiting();
+    for (int unsigned cu = 1; cu < NumCu; cu++) begin
+      if (pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic test_mshr_idle();
+    line_t hot;
+    int unsigned average;
+    lat_min = 1000;
+    lat_max = 1200;
+    for (int unsigned n = 0; n < IdleStreamReads; n++) begin
+      hot = make_line(3000 + n / 4, (n * 5) % 64);
+      for (int unsigned cu = 1; cu < NumCu; cu++) begin
+        if (n % 4 == 3) read(cu, hot);
+        else read(cu, make_line(2000 + cu * IdleStreamReads + n, (cu * 7 + n) % 64));
+      end
+      if (n % 4 == 3) read(0, hot);
+      if (n % 8 == 5) begin
+        atomic_sys(0, make_line(3100 + n, (n * 3) % 64), 8, RZ_AMO_ADD, 1'b1, 64'(n + 1));
+      end
+    end
+
+    repeat (1000) @(posedge clk);
+    measure_occupancy = 1'b1;
+    while (streams_waiting()) @(posedge clk);
+    measure_occupancy = 1'b0;
+
+    if (occupancy_cycles < OccupancyMinWindow) begin
+      fail($sformatf("occupancy window of %0d cycles is too short", occupancy_cycles));
+    end else begin
+      average = int'(occupancy_sum / occupancy_cycles);
+      $display("INFO mshr_idle: %0d reads outstanding on average over %0d cycles, bound %0d",
+               average, occupancy_cycles, OccupancyBound);
+      if (average < OccupancyBound) begin
+        fail($sformatf("%0d reads outstanding on average, below %0d", average, OccupancyBound));
+      end
+    end
+
+    run_until_idle("mshr_idle");
+    read_back("mshr_idle");
+  endtask
+
+  // Owed CUs granted while their head waits on a full target list. The first
+  // 64 misses take every MSHR for a whole memory latency, then CUs 2 to 13 miss
+  // on one hot line and every CU queues a stream of misses behind, so all of
+  // them are refused and owed. When the first fills free MSHRs, one owed CU
+  // allocates the hot line, three join it and the other eight find its target
+  // list full until its fill is back. We average the outstanding reads over a
+  // window that ends before any of the new reads can return.
+  localparam int unsigned OwedWindowStart = 1400;
+  localparam int unsigned OwedWindowEnd = 2000;
+  localparam int unsigned OwedBound = 60;
+
+  task automatic test_mshr_owed();
+    line_t hot;
+    longint unsigned start;
+    int unsigned average;
+    lat_min = 1000;
+    lat_max = 1200;
+    start = cycle;
+    for (int unsigned n = 0; n < 4; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        read(cu, make_line(4000 + cu * 4 + n, (cu * 4 + n) % 64));
+      end
+    end
+    repeat (300) @(posedge clk);
+    if (mem_reads != NumMshr) fail($sformatf("%0d reads out before the hot line", mem_reads));
+
+    hot = make_line(4100, 9);
+    for (int unsigned cu = 2; cu < 14; cu++) read(cu, hot);
+    for (int unsigned n = 0; n < 24; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        read(cu, make_line(4200 + cu * 24 + n, (cu * 3 + n) % 64));
+      end
+    end
+
+    while (cycle - start < OwedWindowStart) @(posedge clk);
+    occupancy_sum = 0;
+    occupancy_cycles = 0;
+    measure_occupancy = 1'b1;
+    while (cycle - start < OwedWindowEnd) @(posedge clk);
+    measure_occupancy = 1'b0;
+    average = int'(occupancy_sum / occupancy_cycles);
+    $display("INFO mshr_owed: %0d reads outstanding on average over %0d cycles, bound %0d",
+             average, occupancy_cycles, OwedBound);
+    if (average < OwedBound) begin
+      fail($sformatf("%0d reads outstanding on average, below %0d", average, OwedBound));
+    end
+
+    run_until_idle("mshr_owed");
+    read_back("mshr_owed");
+  endtask
+
   // Streams of atomics and writes to one line. Once the stream flows the bank
   // takes one per cycle, so 256 accesses finish within the pipeline depth.
   localparam int unsigned StreamSlack = 16;
@@ -2082,6 +2198,8 @@ module tb_rz_l2_bank;
       "dr15": test_dr15();
       "dr10": test_dr10();
       "mshr_full": test_mshr_full();
+      "mshr_idle": test_mshr_idle();
+      "mshr_owed": test_mshr_owed();
       "atomic_rate": test_atomic_rate();
       "latency": test_latency();
       "throughput": test_throughput();
