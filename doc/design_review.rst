@@ -140,8 +140,11 @@ Findings of the first review
        bound.
      - high
      - A refused CU is owed an MSHR and freed MSHRs go round-robin to owed
-       CUs first.
+       CUs first. A grant lapses at the CU's next access in D, so an owed CU
+       whose head is held up by something else does not leave MSHRs idle.
      - ``mshr_full`` (bank unit, finishing only, no wait bound measured),
+       ``mshr_idle`` (bank unit, average outstanding reads of at least 56 of
+       64 while owed CUs wait on full target lists and walk turns),
        ``promo_drain_mshr_full`` (top, a promotion with every MSHR of the bank
        busy, bounded by the watchdog)
    * - DR17

@@ -204,7 +204,11 @@ fetches it again.
 Each MSHR has four targets, held in a 256-entry RAM. A write is acknowledged
 when it joins a list. A request to an MSHR whose fill failed retries until
 that MSHR has drained, rather than joining it. CUs refused an MSHR are owed
-one and get freed MSHRs round-robin. The response queue has eight entries and
+one and get freed MSHRs round-robin. A grant holds the MSHR only until the
+CU's next access reaches D. If that access does not allocate (it is retried
+on a full target list, a walk turn or a drain, or it no longer misses), the
+grant lapses and the MSHR is free for anyone, and the CU becomes owed again
+only when it is next refused. The response queue has eight entries and
 sends the oldest entry whose CU has a credit, with at most four per CU. When
 it runs short of room, a crossbar request is retried and a replay waits in T.
 
