@@ -143,8 +143,13 @@ Findings of the first review
        CUs first. A grant lapses at the CU's next access in D, so an owed CU
        whose head is held up by something else does not leave MSHRs idle.
      - ``mshr_full`` (bank unit, finishing only, no wait bound measured),
-       ``mshr_idle`` (bank unit, average outstanding reads of at least 56 of
-       64 while owed CUs wait on full target lists and walk turns),
+       ``mshr_owed`` (bank unit, twelve owed CUs refused on one hot line,
+       outstanding reads averaging at least 60 of 64 while eight of them wait
+       on its full target list, and 56 measured when a grant was held until
+       the CU committed), ``mshr_idle``
+       (bank unit, fifteen CUs streaming misses with hot lines and system
+       atomics, at least 56 of 64 on average, 61 measured before and after
+       the change),
        ``promo_drain_mshr_full`` (top, a promotion with every MSHR of the bank
        busy, bounded by the watchdog)
    * - DR17
