@@ -208,7 +208,8 @@ one and get freed MSHRs round-robin. A grant holds the MSHR only until the
 CU's next access reaches D. If that access does not allocate (it is retried
 on a full target list, a walk turn or a drain, or it no longer misses), the
 grant lapses and the MSHR is free for anyone, and the CU becomes owed again
-only when it is next refused. The response queue has eight entries and
+only when it is next refused. An owed CU that finds a free MSHR on its own is
+no longer owed. The response queue has eight entries and
 sends the oldest entry whose CU has a credit, with at most four per CU. When
 it runs short of room, a crossbar request is retried and a replay waits in T.
 
