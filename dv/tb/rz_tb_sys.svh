@@ -272,7 +272,7 @@
     traffic.run();
     env.wait_quiet();
     env.wait_cycles(20);
-    axi_capture_traffic(first_event, 1'b0, "read errors with write errors");
+    axi_capture_traffic(first_event, 1'b0, "read errors with write errors", 1'b1);
     reg_write("ERR_STATUS", 32'hF);
 
     foreach (env.mem.rd_poison[line]) rz_ref_unpoison_line(ref_line_addr(line));

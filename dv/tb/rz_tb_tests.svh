@@ -460,7 +460,8 @@ class rz_tb_tests;
 
   // Capture from traffic: the first error the memory sent, unless another
   // came close behind it on another port
-  task automatic axi_capture_traffic(int first_event, bit is_write, string what);
+  task automatic axi_capture_traffic(int first_event, bit is_write, string what,
+                                     bit either_kind = 1'b0);
     bit [31:0] status;
     bit [31:0] low;
     bit [31:0] high;
@@ -471,10 +472,12 @@ class rz_tb_tests;
     reg_read("ERR_ADDR_LO", low);
     reg_read("ERR_ADDR_HI", high);
     captured = {high[7:0], low};
+    // With both kinds under way, the first error may be of either kind
     for (int i = first_event; i < env.mem.errors.size(); i++) begin
-      if (env.mem.errors[i].is_write != is_write) continue;
-      count++;
-      if (env.mem.errors[i].addr == captured && env.mem.errors[i].port == int'(status[10:8]))
+      bit kind_match = env.mem.errors[i].is_write == is_write;
+      if (kind_match) count++;
+      if ((kind_match || either_kind) && env.mem.errors[i].addr == captured &&
+          env.mem.errors[i].port == int'(status[10:8]))
         found = 1;
     end
     $display("%s: %0d error responses, ERR_STATUS %08h, ERR_ADDR %010h", what, count, status,
