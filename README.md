@@ -70,21 +70,32 @@ control block, all on one clock.
 
 ## Measured results
 
+Each figure names the make target and test that printed it. The simulation
+figures come from one CI run of this tree. The two model figures come from an
+earlier run of `make model`, which is not part of CI and whose models have
+not changed since.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 miss that hits in the L2, no other traffic, 16x8 | at most 20 cycles | 13 cycles | `make latency` |
-| L2 read hits, all 16 CUs, 16x8 (each CU streams its own lines, so the banks are loaded evenly) | at least 85% of 8 lines per cycle | 93.3% (7.47 per cycle) | `make test-top`, test `dr11_throughput` |
-| same with 30% stores | at least 85% | 89.0% | `make test-top`, test `dr11_throughput` |
-| Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
-| Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
-| Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
-| Promotion protocol, message model | passes | 1,177,393 states | `make model` |
-| Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
+| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.5% (7.96 per cycle) | `make test-top`, test `l2_hit_random` |
+| same with 30% stores | at least 85% | 92.3% (7.39 per cycle) | `make test-top`, test `l2_hit_random` |
+| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.3%, and 87.0% with 30% stores | `make test-top`, test `dr11_throughput` |
 | Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
 | Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
+| Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
+| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 228 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
+| Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 124 cycles | `make test-l2`, test `walk_starve` |
+| System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,536 cycles) | `make test-l2`, test `sys_starve` |
+| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 2,980 and 3,218 cycles | `make test-top`, test `maint_traffic` |
+| Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
+| Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
+| Promotion protocol, message model | passes | 1,177,393 states | `make model` |
+| Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
+| `bash .ci/run` on a clean clone, 8 cores | 10 minutes | CI_FIGURE | `bash .ci/run` |
 
 ## Using it
 
@@ -111,12 +122,14 @@ Make runs one job per core unless it is given `-j` or `JOBS=n`. Every test is
 its own make target that leaves a `.result` file under `build/`, so builds,
 unit tests and top-level tests share the same job slots, and each test still
 prints its own `PASS`, `KNOWN` or `FAIL` line. The Verilator builds compile their
-C++ with `-O1` (`VERILATOR_OPT`) instead of Verilator's default `-Os`. A single test can be picked with the fragment's variables, for example
+C++ with `-O1` (`VERILATOR_OPT`) instead of Verilator's default `-Os`,
+except the bank unit testbench, which is built at `-O0` (`L2_VERILATOR_OPT`)
+because gcc needs over ten minutes to optimise its one large coroutine. A single test can be picked with the fragment's variables, for example
 `make test-l2 L2_TESTS=walk_flush` or `make test-top TB_CONFIGS=4x2`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
-binary with lint beside the builds, then runs `make test` with elab beside it,
-then `make mutants`. It prints the time, CPU time and peak memory of each
+binary with lint and elab beside the builds, then runs `make test`, then
+`make mutants`. It prints the time, CPU time and peak memory of each
 stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
 `read_slang` on the path.
 
