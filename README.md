@@ -158,8 +158,8 @@ move by a few hundred picoseconds between ABC runs.
 | `rz_ctrl` | 1,335 | 0 | 156.3 | +438.3 ps | `bank_err_valid_i[6]` to `capture_addr_q` |
 | `rz_mem_port` | 29,492 | 3 | 4,564.3 | -6,585.3 ps | `u_wbq.u_arb.priority_q` to `u_owt.tag_q` |
 | `rz_xbar` | 1,823,299 | 0 | 297,045.8 | -9,621.2 ps | `cu_req_bank_i[47]` to `u_req_net.g_bank[2].u_bank.g_cu[0].u_normal.storage_q[1]` |
-| `rz_l1` | not finished, stopped after 11 minutes | 2 | | | |
-| `rz_l2_bank` | not finished, stopped after 4 minutes | 17 | | | |
+| `rz_l1` | 154,506 | 2 | 24,019.6 | -18,820.4 ps | `u_front.s1_valid_q` to `u_issue.g_queue[0].u_normal.storage_q[0]` |
+| `rz_l2_bank` | not finished in 35 minutes | 17 | | | |
 
 In `rz_mem_port`, 6,399 endpoints fail, with a total negative slack of -31.4 us.
 The worst paths are only six gates deep, but single gates take 2 to 4.5 ns
@@ -174,9 +174,14 @@ first 1,000 failing endpoints, all in the normal-lane crosspoint storage
 (`u_req_net.g_bank[*].u_bank.g_cu[*].u_normal.storage_q`), which ends paths
 from the CU request ports.
 
+In `rz_l1`, the worst path starts at the first pipeline stage's valid flop,
+which drives the issue queues of all eight banks without a buffer. Like the
+other units, it needs buffering before its figure says much about the RTL.
+
 These runs were made with `make synth` while the machine was shared and
-heavily loaded (load average 25 to 40 on 8 cores). `rz_l1` and `rz_l2_bank` were stopped early on
-their first try and not tried again. `rz_mem_port` and `rz_xbar` ran past 20
+heavily loaded (load average 10 to 40 on 8 cores). `rz_l1` finished in 196 s
+on its second try. `rz_l2_bank` ran past a 35-minute limit
+(`SYN_TIMEOUT=2100`) in ABC on its second try. `rz_mem_port` and `rz_xbar` ran past 20
 minutes on the first try and finished on the second (1,183 s and 1,170 s).
 
 ## Known issues
@@ -211,7 +216,7 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   `equiv_simple` and `equiv_induct` through `dv/mutants/equiv.sh` rather than
   with eqy, which did not finish partitioning M003 in 20 minutes. M009's
   proof leaves the one signal the mutant changes unmatched.
-- `rz_l1` and `rz_l2_bank` have not been synthesized to the end, and
+- `rz_l2_bank` has not been synthesized to the end, and `rz_l1`,
   `rz_mem_port` and `rz_xbar` fail 2.5 ns before any buffering (see
   Synthesis). No failing path has been fixed yet. Coverage and formal runs
   are not set up yet.
