@@ -196,6 +196,11 @@ RAMs take a byte write mask for the fill, and a fill into a line that is
 still in the write-retire buffer updates the buffered copy with the same
 mask.
 
+Note that the ASAP7 fakeram macros have no write mask, so the byte-masked
+data RAM (``rz_l2_data_ram``) does not map to them as it stands. It must
+either be built from narrower macros with one write enable each, or the fill
+must merge with the dirty bytes before it reaches the array.
+
 If the fill of such a line fails, the line is not installed. It stays partial
 with its dirty bytes, reads and atomics in the target list get the error, and
 writes in it are performed on the partial line. The next read of the line

@@ -189,6 +189,10 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
 - `bash .ci/run` misses its aim of ten minutes on 8 cores. See the CI line
   under Measured results for the best figure and the 2-core estimate. The
   16x8 top-level build alone takes about eleven minutes.
+- The fill merge for partial lines writes the L2 data array with a byte
+  write mask (`rz_l2_data_ram`). The ASAP7 fakeram macros have none, so the
+  data array does not map to them as it stands (see the microarchitecture
+  notes).
 - With fifteen CUs streaming load misses to one bank at 16x8, a promoted
   acquire whose drain goes to that bank took 758 to 1,205 cycles, because the
   bank's outstanding reads fell from 64 to between 1 and 4 while it waited.
