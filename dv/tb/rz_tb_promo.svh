@@ -116,6 +116,8 @@
       longint unsigned flag = bank_line(base, p, 0);
       longint unsigned lines[$];
       bit [63:0] old_value;
+      bit [31:0] promotions_before;
+      bit [31:0] promotions_after;
       rz_tb_txn t;
       for (int i = 0; i < 4; i++) lines.push_back(bank_line(base, i, 1 + i));
       env.mem.set_word(flag, 0, 8);
@@ -129,10 +131,17 @@
       expect_in_wcb(x, 1, lines[0], old_value, "promo_mp_wcb");
       access(x, 0, make_load(lines[0], '1));
 
-      // Promoted acquire, then the data
+      // Promoted acquire, then the data. It is the only promotion, so the
+      // promotion counter moves by exactly one.
+      reg_read("EVT_PROMOTIONS", promotions_before);
       t = acquire_load(RZ_SCOPE_WG, flag);
       access(x, 0, t, 0);
       expect_value(t, 1, "promo_mp_wcb");
+      env.wait_cycles(4);
+      reg_read("EVT_PROMOTIONS", promotions_after);
+      if (promotions_after != promotions_before + 1)
+        tb_error($sformatf("promo_mp_wcb: EVT_PROMOTIONS went from %0d to %0d for one promoted acquire",
+                           promotions_before, promotions_after));
       $display("latency promo_mp_wcb_cu%0d_from_cu%0d %0d cycles", x, y, latency_of(t));
       load_lines(x, 0, lines);
     end
@@ -157,9 +166,12 @@
     longint after;
     rz_tb_txn t;
     rz_tb_txn relaxed;
+    bit [31:0] promotions_before;
+    bit [31:0] promotions_after;
 
     reg_write("WCB_CTRL", WcbHold);
     promo_quiet_drivers();
+    reg_read("EVT_PROMOTIONS", promotions_before);
     env.mem.set_word(flag, 0, 8);
     env.mem.set_word(counter, 0, 8);
     env.mem.set_word(other, 0, 8);
@@ -225,8 +237,14 @@
       tb_error($sformatf("load after the second acq_rel add took %0d cycles against %0d for a hit, so the seen bit did not save the invalidate",
                          latency_of(t), hit));
 
-    // The promotion counter is not in the control block yet
-    $display("promo_own_acquire: promotion counter not checked, the event counters are not implemented");
+    // No acquire of this test waited on a drain
+    env.wait_cycles(4);
+    reg_read("EVT_PROMOTIONS", promotions_after);
+    $display("promo_own_acquire: EVT_PROMOTIONS %0d before, %0d after", promotions_before,
+             promotions_after);
+    if (promotions_after != promotions_before)
+      tb_error($sformatf("promo_own_acquire: EVT_PROMOTIONS went from %0d to %0d", promotions_before,
+                         promotions_after));
   endtask
 
   // Two CUs promote against one releaser at once, one with an acquire atomic

@@ -212,8 +212,10 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
 - `walk_starve` also passes on the bank from before the walk held its ways
   (the worst wait there was 846 cycles against the bound of 1,536), so only
   `sys_starve` separates the two designs.
-- No top-level test checks the event counters against an independent count,
-  and their 32-bit wrap is not tested. The detector's `full_row` unit test
+- At the top level only the promotion counter is checked (`promo_mp_wcb`
+  expects one count per promoted acquire, `promo_own_acquire` none). The
+  drain-command and eviction counters are checked in the control unit's
+  testbench only, and no test reaches a 32-bit wrap. The detector's `full_row` unit test
   has not been run against a planted fault.
 - Mutants M019, M022 and M028 survive their tests. Five rows (M003, M006,
   M009, M011, M033) were proved equivalent with Yosys's `equiv_make`,
