@@ -194,11 +194,13 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   data array does not map to them as it stands (see the microarchitecture
   notes).
 - With fifteen CUs streaming load misses to one bank at 16x8, a promoted
-  acquire whose drain goes to that bank took 758 to 1,205 cycles, because the
-  bank's outstanding reads fell from 64 to between 1 and 4 while it waited.
-  The data was correct. Freed MSHRs appear to stay reserved for owed CUs whose
-  heads were retried for other reasons. The list runs
-  `promo_drain_mshr_full` at 4x2, where it takes about 60 cycles.
+  acquire whose drain goes to that bank took 833 to 1,211 cycles in three of
+  four rounds of `promo_drain_mshr_full` (56 in the first), and the bank's
+  outstanding reads fell from 64 to between 0 and 5 while it waited. The data
+  was correct. Letting an unused MSHR grant lapse (tested at the bank) did not
+  change this, so the cause lies elsewhere and is not known yet. The list runs
+  this test at 4x2, where it takes about 60 cycles with 63 to 64 reads
+  outstanding.
 - `sys_mixed_words_s2` (4x2) is listed as known. The reference model's search
   for an order of the atomics of a mixed word runs out of steps, so it is not
   decided whether the design or the search is at fault.
