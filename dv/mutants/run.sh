@@ -45,6 +45,25 @@ LINE=$line NEW=$new perl -i -pe 'if ($. == $ENV{LINE}) { /^(\s*)/; $_ = "$1$ENV{
 # a minute instead of nine, and its tests still take seconds.
 # The L1 testbench has its own wall-clock limit per test, which would print a
 # FAIL line, so it is turned off here and only the limit above applies.
+# The bank testbench's compile takes a few GB, so at most MUTANT_L2_SLOTS
+# bank rows build at once to stay inside the machine's memory. A slot is held
+# until this script exits.
+if [ "$unit" = l2 ]; then
+  slots=${MUTANT_L2_SLOTS:-3}
+  held=0
+  while [ $held = 0 ]; do
+    for ((slot = 0; slot < slots; slot++)); do
+      exec {lock}> "$root/build/mutants/l2.slot$slot"
+      if flock -n "$lock"; then
+        held=1
+        break
+      fi
+      exec {lock}>&-
+    done
+    [ $held = 1 ] || sleep 2
+  done
+fi
+
 # shellcheck disable=SC2086
 timeout "$limit" make -C "$work" --no-print-directory $target L1_TIMEOUT=0 \
   VERILATOR_OPT="$opt" > "$work/run.log" 2>&1

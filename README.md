@@ -95,7 +95,7 @@ not changed since.
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
 | Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
-| `bash .ci/run` on a clean clone, 8 cores | 10 minutes | CI_FIGURE | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 13.4 minutes (804 s) | `bash .ci/run` |
 
 ## Using it
 
@@ -186,9 +186,13 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
 
 ## Known issues
 
-- `bash .ci/run` misses its aim of ten minutes on 8 cores. See the CI line
-  under Measured results for the best figure and the 2-core estimate. The
-  16x8 top-level build alone takes about eleven minutes.
+- `bash .ci/run` misses its aim of ten minutes on 8 cores: its best run took
+  804 s on a clean clone (builds, lint and elab side by side 517 s, tests
+  78 s, mutants 209 s, with a few of our own runs beside the mutant stage).
+  The 16x8 top-level build is the long pole: its Verilation runs on one core
+  for about five minutes before the C++ compile. The stages used 5,154 s of
+  CPU in all, so a 2-core machine needs at least 43 minutes. That is an
+  estimate from the CPU time, not a run.
 - The fill merge for partial lines writes the L2 data array with a byte
   write mask (`rz_l2_data_ram`). The ASAP7 fakeram macros have none, so the
   data array does not map to them as it stands (see the microarchitecture
@@ -219,7 +223,9 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   drain-command and eviction counters are checked in the control unit's
   testbench only, and no test reaches a 32-bit wrap. The detector's `full_row` unit test
   has not been run against a planted fault.
-- Mutants M019, M022 and M028 survive their tests. Five rows (M003, M006,
+- Mutants M019, M020, M022 and M028 survive their tests. M020 (the write-retire
+  buffer's forward of a pushed line) was killed by `smoke` before the fill
+  merge and survives it since, so it needs a new test. Five rows (M003, M006,
   M009, M011, M033) were proved equivalent with Yosys's `equiv_make`,
   `equiv_simple` and `equiv_induct` through `dv/mutants/equiv.sh` rather than
   with eqy, which did not finish partitioning M003 in 20 minutes. M009's
