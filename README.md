@@ -95,7 +95,7 @@ not changed since.
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
 | Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
-| `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 13.4 minutes (804 s) | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 15 minutes (897 s) | `bash .ci/run` |
 
 ## Using it
 
@@ -186,13 +186,12 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
 
 ## Known issues
 
-- `bash .ci/run` misses its aim of ten minutes on 8 cores: its best run took
-  804 s on a clean clone (builds, lint and elab side by side 517 s, tests
-  78 s, mutants 209 s, with a few of our own runs beside the mutant stage).
-  The 16x8 top-level build is the long pole: its Verilation runs on one core
-  for about five minutes before the C++ compile. The stages used 5,154 s of
-  CPU in all, so a 2-core machine needs at least 43 minutes. That is an
-  estimate from the CPU time, not a run.
+- `bash .ci/run` misses its aim of ten minutes on 8 cores: the last run on a
+  clean clone took 897 s (builds, lint and elab side by side 519 s, tests
+  84 s, mutants 294 s). The 16x8 top-level build is the long pole: its
+  Verilation runs on one core for about five minutes before the C++ compile.
+  The run used about 5,600 s of CPU, so a 2-core machine needs at least 47
+  minutes. That is an estimate from the CPU time, not a run.
 - The fill merge for partial lines writes the L2 data array with a byte
   write mask (`rz_l2_data_ram`). The ASAP7 fakeram macros have none, so the
   data array does not map to them as it stands (see the microarchitecture
