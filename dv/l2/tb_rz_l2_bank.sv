@@ -2386,35 +2386,38 @@ module tb_rz_l2_bank;
     reset_bank(5);
     @(posedge clk);
 
+    // Each test runs in its own fork, so that Verilator makes it a coroutine
+    // of its own. Called directly, every test is inlined into this block and
+    // gcc takes tens of minutes over the one huge function.
     case (test_name)
-      "smoke": test_smoke();
-      "dr3": test_dr3();
-      "dr14": test_dr14();
-      "amo_store": test_amo_store();
-      "dr15": test_dr15();
-      "dr10": test_dr10();
-      "mshr_full": test_mshr_full();
-      "mshr_idle": test_mshr_idle();
-      "mshr_owed": test_mshr_owed();
-      "atomic_rate": test_atomic_rate();
-      "latency": test_latency();
-      "throughput": test_throughput();
-      "random": test_random(1'b0);
-      "random_errors": test_random(1'b1);
-      "reset": test_reset();
-      "walk_flush": test_walk_flush();
-      "walk_inval": test_walk_inval();
-      "walk_dr17": test_walk_dr17();
-      "sys_atomic": test_sys_atomic();
-      "walk_race": test_walk_race();
-      "walk_starve": test_walk_starve();
-      "sys_starve": test_sys_starve();
-      "merge_read": test_merge_read();
-      "merge_join": test_merge_join();
-      "merge_error": test_merge_error();
-      "merge_retire": test_merge_retire();
-      "walk_maint": test_walk_maint();
-      "plru_reuse": test_plru_reuse();
+      "smoke": fork test_smoke(); join
+      "dr3": fork test_dr3(); join
+      "dr14": fork test_dr14(); join
+      "amo_store": fork test_amo_store(); join
+      "dr15": fork test_dr15(); join
+      "dr10": fork test_dr10(); join
+      "mshr_full": fork test_mshr_full(); join
+      "mshr_idle": fork test_mshr_idle(); join
+      "mshr_owed": fork test_mshr_owed(); join
+      "atomic_rate": fork test_atomic_rate(); join
+      "latency": fork test_latency(); join
+      "throughput": fork test_throughput(); join
+      "random": fork test_random(1'b0); join
+      "random_errors": fork test_random(1'b1); join
+      "reset": fork test_reset(); join
+      "walk_flush": fork test_walk_flush(); join
+      "walk_inval": fork test_walk_inval(); join
+      "walk_dr17": fork test_walk_dr17(); join
+      "sys_atomic": fork test_sys_atomic(); join
+      "walk_race": fork test_walk_race(); join
+      "walk_starve": fork test_walk_starve(); join
+      "sys_starve": fork test_sys_starve(); join
+      "merge_read": fork test_merge_read(); join
+      "merge_join": fork test_merge_join(); join
+      "merge_error": fork test_merge_error(); join
+      "merge_retire": fork test_merge_retire(); join
+      "walk_maint": fork test_walk_maint(); join
+      "plru_reuse": fork test_plru_reuse(); join
       default: fail({"unknown test ", test_name});
     endcase
 
