@@ -27,10 +27,10 @@ LINT_DET_RESULTS := $(foreach b,$(DET_LINT_BUILDS),$(DET_DIR)/lint/$(b).result)
 $(DET_DIR)/%/Vtb: $(DET_RTL) $(DET_TB) $(DET_TB_INC)
 	@mkdir -p $(@D)
 	+@IFS=x read cu bk det slots <<< "$*"; \
-	verilator --binary --timing --assert $(VERILATOR_BUILD) -Wno-fatal -Wno-lint -Wno-style \
-	  --Mdir $(@D)/obj -o $(@D)/Vtb --top-module tb_rz_scope_detector -I$(CURDIR)/dv/det \
+	verilator --binary --timing --assert $(call unit_build,$(VERILATOR_OPT)) -Wno-fatal -Wno-lint -Wno-style \
+	  --Mdir $(@D)/obj -o $(@D)/Vtb --top-module tb_rz_scope_detector -Idv/det \
 	  -GNumCu=$$cu -GNumBanks=$$bk -GDetEntries=$$det -GSyncSlots=$$slots \
-	  $(DET_RTL) $(DET_TB) > $(@D)/build.log 2>&1 \
+	  $(call relative,$(DET_RTL) $(DET_TB)) > $(@D)/build.log 2>&1 \
 	  || { echo "FAIL det $* build failed (see $(@D)/build.log)"; exit 1; }
 
 $(foreach b,$(DET_BUILDS),$(eval $(call det_results,$(b)): $(DET_DIR)/$(b)/Vtb))

@@ -19,17 +19,17 @@ L2_RESULTS := $(foreach t,$(L2_TESTS),$(L2_BUILD)/$(t).$(L2_SEED).result)
 
 .PHONY: test-l2 lint-l2
 
-# The testbench's test tasks end up in one coroutine of about 250,000 lines,
-# which gcc takes over ten minutes to optimise, so this build stays at -O0.
+# With every test in a coroutine of its own, the bank testbench compiles in
+# about 110 s of CPU at -O0 against 220 s at -O1, and its tests take 16 s in
+# all at -O0, so -O0 costs less in the end.
 L2_VERILATOR_OPT ?= -O0
 
 $(L2_BUILD)/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
 	@mkdir -p $(L2_BUILD)
-	+@verilator --binary --timing --assert \
-	  -MAKEFLAGS "OPT_FAST=$(L2_VERILATOR_OPT) OPT_SLOW=$(L2_VERILATOR_OPT) OPT_GLOBAL=$(L2_VERILATOR_OPT)" \
+	+@verilator --binary --timing --assert $(call unit_build,$(L2_VERILATOR_OPT)) \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_rz_l2_bank --Mdir $(L2_BUILD)/obj -o $(L2_BUILD)/Vtb_rz_l2_bank \
-	  $(L2_RTL) $(L2_TB) > $(L2_BUILD)/build.log 2>&1 \
+	  $(call relative,$(L2_RTL) $(L2_TB)) > $(L2_BUILD)/build.log 2>&1 \
 	  || { echo "FAIL l2 build (see $(L2_BUILD)/build.log)"; exit 1; }
 
 $(L2_RESULTS): $(L2_BUILD)/Vtb_rz_l2_bank

@@ -22,9 +22,9 @@ MEM_RESULTS := $(foreach b,$(MEM_BUILDS),$(call mem_results,$(b)))
 
 $(MEM_BUILD)/%/Vtb_rz_mem_port: $(MEM_SRC) $(CURDIR)/dv/mem/mem.mk
 	@mkdir -p $(MEM_BUILD)/$*
-	+@verilator --binary --timing --assert --timescale 1ns/1ps $(VERILATOR_BUILD) -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_rz_mem_port -GNumPortBanks=$(word 1,$(subst x, ,$*)) \
-	  -GWbqDepth=$(word 2,$(subst x, ,$*)) --Mdir $(MEM_BUILD)/$* -o Vtb_rz_mem_port $(MEM_SRC) \
+	+@verilator --binary --timing --assert --timescale 1ns/1ps $(call unit_build,$(VERILATOR_OPT)) \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_rz_mem_port -GNumPortBanks=$(word 1,$(subst x, ,$*)) \
+	  -GWbqDepth=$(word 2,$(subst x, ,$*)) --Mdir $(MEM_BUILD)/$* -o Vtb_rz_mem_port $(call relative,$(MEM_SRC)) \
 	  > $(MEM_BUILD)/$*/build.log 2>&1 \
 	  || { echo "FAIL mem build $* (see $(MEM_BUILD)/$*/build.log)"; exit 1; }
 

@@ -7,7 +7,6 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 limit=${MUTANT_TIMEOUT:-1800}
-opt=${MUTANT_OPT:--O0}
 id=$1
 started=$(date +%s)
 
@@ -41,8 +40,9 @@ LINE=$line NEW=$new perl -i -pe 'if ($. == $ENV{LINE}) { /^(\s*)/; $_ = "$1$ENV{
 # A kill is a test that ran and failed, shown by a FAIL line that is not
 # about a build log. Anything else that stops make is a harness or build error.
 # The test field may carry make variables after the target name.
-# A mutant build runs its test once, so -O0 wins: the L2 bank builds in about
-# a minute instead of nine, and its tests still take seconds.
+# The build uses the base tree's object cache, so it compiles only the C++
+# that the fault changed. It must use the base build's options for that, so
+# MUTANT_OPT (a VERILATOR_OPT of its own) costs a full compile.
 # The L1 testbench has its own wall-clock limit per test, which would print a
 # FAIL line, so it is turned off here and only the limit above applies.
 # The bank testbench's compile takes a few GB, so at most MUTANT_L2_SLOTS
@@ -64,9 +64,10 @@ if [ "$unit" = l2 ]; then
   done
 fi
 
+options=(L1_TIMEOUT=0 OBJ_CACHE="$root/build/objcache")
+[ -n "${MUTANT_OPT:-}" ] && options+=(VERILATOR_OPT="$MUTANT_OPT")
 # shellcheck disable=SC2086
-timeout "$limit" make -C "$work" --no-print-directory $target L1_TIMEOUT=0 \
-  VERILATOR_OPT="$opt" > "$work/run.log" 2>&1
+timeout "$limit" make -C "$work" --no-print-directory $target "${options[@]}" > "$work/run.log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   result="timeout"
