@@ -19,8 +19,19 @@ TB_DET_4x2  := 64
 TB_DET_16x8 := 256
 
 # Inlining the 16 L1s into one class makes the C++ several times larger and
-# the 16x8 build take over half an hour, so the big build keeps modules apart
-TB_VFLAGS_16x8 := -fno-inline
+# the 16x8 build take over half an hour, so the big build keeps modules apart.
+# Its Verilation spent about 180 of its 390 s of CPU in the DFG peephole pass
+# on one thread, ahead of the whole C++ compile, so we turn that pass off. The
+# C++ comes out about a quarter larger, but it compiles on every core.
+TB_VFLAGS_16x8 := -fno-inline -fno-dfg-peephole
+
+# Every build has about two hundred small C++ files, and each file loads a
+# precompiled header of over 100 MB before it compiles a few lines. We group
+# the files into units of a few MB, which halved the CPU time of the 2x1
+# build.
+TB_GROUPS_2x1  := 8
+TB_GROUPS_4x2  := 12
+TB_GROUPS_16x8 := 64
 
 tb_cus   = $(word 1,$(subst x, ,$(1)))
 tb_banks = $(word 2,$(subst x, ,$(1)))
@@ -50,7 +61,7 @@ $(TB_BUILD)/%/Vrz_tb_top: $(TB_RTL_DEPS) $(TB_SV_DEPS) $(TB_BUILD)/%/rz_ref.o $(
 	+@cd $(TB_ROOT) && $(TB_VERILATOR) --binary --timing --assert $(VERILATOR_BUILD) \
 	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	  +define+TB_NUM_CU=$(call tb_cus,$*) +define+TB_NUM_BANKS=$(call tb_banks,$*) \
-	  +define+TB_DET_ENTRIES=$(TB_DET_$*) $(TB_VFLAGS_$*) \
+	  +define+TB_DET_ENTRIES=$(TB_DET_$*) $(TB_VFLAGS_$*) --output-groups $(or $(TB_GROUPS_$*),16) \
 	  +incdir+dv/tb -f rtl/rz_scc.f -f dv/tb/rz_tb.f --top-module rz_tb_top \
 	  --Mdir $(TB_BUILD)/$*/obj -o $(TB_BUILD)/$*/Vrz_tb_top \
 	  $(TB_BUILD)/$*/rz_ref.o $(TB_BUILD)/$*/rz_tb_regs.o > $(TB_BUILD)/$*/build.log 2>&1 \
