@@ -124,12 +124,18 @@ unit tests and top-level tests share the same job slots, and each test still
 prints its own `PASS`, `KNOWN` or `FAIL` line. The Verilator builds compile their
 C++ with `-O1` (`VERILATOR_OPT`) instead of Verilator's default `-Os`,
 except the bank unit testbench, which is built at `-O0` (`L2_VERILATOR_OPT`)
-because gcc needs over ten minutes to optimise its one large coroutine. A single test can be picked with the fragment's variables, for example
-`make test-l2 L2_TESTS=walk_flush` or `make test-top TB_CONFIGS=4x2`.
+because that costs less in compile time than it loses in its short tests.
+The top-level builds group their many small C++ files into larger units
+(`--output-groups`), because every file loads a precompiled header of over
+100 MB. The unit testbenches compile through an object cache under
+`build/objcache` (`dv/mutants/objcache.sh`), which lets a mutant build reuse
+every object whose C++ did not change. A single test can be picked with the
+fragment's variables, for example `make test-l2 L2_TESTS=walk_flush` or
+`make test-top TB_CONFIGS=4x2`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
-binary with lint and elab beside the builds, then runs `make test`, then
-`make mutants`. It prints the time, CPU time and peak memory of each
+binary with lint and elab beside the builds, then runs `make test` and
+`make mutants` side by side. It prints the time, CPU time and peak memory of each
 stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
 `read_slang` on the path.
 
