@@ -191,15 +191,8 @@ The MSHR keeps the bytes its fill must skip in a 64-entry keep RAM. A line
 read does not read the dirty row in T, so the allocation reads it late in M,
 as a read miss with a dirty victim does, and writes it to the keep RAM from
 A. The first fill beat is read from the keep RAM at least one cycle after
-that, because the memory read leaves only after the allocation. The data
-RAMs take a byte write mask for the fill, and a fill into a line that is
-still in the write-retire buffer updates the buffered copy with the same
-mask.
-
-Note that the ASAP7 fakeram macros have no write mask, so the byte-masked
-data RAM (``rz_l2_data_ram``) does not map to them as it stands. It must
-either be built from narrower macros with one write enable each, or the fill
-must merge with the dirty bytes before it reaches the array.
+that, because the memory read leaves only after the allocation. How the fill
+puts the dirty bytes back is described under the data array below.
 
 If the fill of such a line fails, the line is not installed. It stays partial
 with its dirty bytes, reads and atomics in the target list get the error, and
@@ -217,6 +210,67 @@ only when it is next refused. An owed CU that finds a free MSHR on its own is
 no longer owed. The response queue has eight entries and
 sends the oldest entry whose CU has a credit, with at most four per CU. When
 it runs short of room, a crossbar request is retried and a replay waits in T.
+
+L2 data array
+-------------
+
+The data array of a bank (``rz_l2_data``) has four sub-banks, picked by
+``set[1:0]`` like the tag rows. Each sub-bank is two one-port RAMs, one per
+256-bit half of the line, addressed by the rest of the set and the way. The
+RAMs have no write mask and every write is a whole beat, so each one maps
+onto a plain one-port ASAP7 fakeram macro. Read data appears the cycle after
+the read and holds until the next read.
+
+==========  =========  ============  =======================================
+RAM         Instances  Words x bits  Use
+==========  =========  ============  =======================================
+data half   8          256 x 256     line data, one port (``rz_ram_sp``)
+saved line  1          64 x 512      partial line of each merging MSHR, one
+                                     read and one write port
+                                     (``rz_ram_1r1w``)
+==========  =========  ============  =======================================
+
+In D, an access reads both halves of its line's sub-bank, or a fill beat
+writes one half. The write-retire buffer (``rz_l2_retire``) holds up to eight
+merged lines from W, one entry per line, and a second push of a line
+overwrites its entry. An entry is written back, both halves at once, in any
+cycle in which D leaves its sub-bank alone. A read of a line that is in the
+buffer, or is pushed into it in the same cycle, gets the buffered copy instead
+of the RAM data. T holds writers while the buffer and the writers ahead in
+the pipeline could fill it, so a push always finds room.
+
+When a fill completes a partial line, the bytes that are dirty must survive
+it. We keep a copy of the partial line for that. The allocating read reads
+the line in D like any other line read, and in M its newest copy (including
+a write still in A or W) goes into the saved-line RAM at the MSHR's index.
+Each fill beat reads the saved line in T, and D writes the beat with the
+saved bytes under the keep mask and the memory bytes elsewhere. The first
+beat always comes after the save, because the memory read leaves after the
+allocation. A fill into a line that is still in the retire buffer
+also updates the buffered copy under the keep mask, so the copy that retires
+later is the merged line.
+
+For example, if a store left bytes 8 to 15 of line L dirty and a line read
+allocated MSHR 5 for L, entry 5 of the saved-line RAM holds the store's bytes.
+Fill beat 0 then writes half 0 of L as memory bytes 0 to 7 and 16 to 31 with
+the saved bytes 8 to 15, and beat 1 writes memory bytes only.
+
+Two other ways were considered, a read-modify-write of each merged beat
+through the one port and assembling the line in the retire buffer. Both need
+fill beats to wait, and fills cannot wait because the memory port passes R
+beats on without a ready, up to one per cycle. A read-modify-write needs a
+second array cycle for every merged beat, and with interleaved bursts the
+merged beats of different lines in one sub-bank half collide, so it needs a
+queue as deep as the merged beats in flight (up to 128). The retire buffer
+cannot promise a free entry either, because a sub-bank that D keeps busy
+never retires its entries. The saved line has one entry per MSHR and costs
+no cycle, so fills keep their rate of one beat per cycle and the merged load
+is as fast as before. The price is 32 Kbit per bank, 6% of the 512 Kbit of
+line data.
+
+The rule from DR17 is unchanged. A walk skips a way with an active MSHR and
+comes back after the fill and its targets, so it never drops a partial line
+whose fill is still to be merged.
 
 Memory port
 -----------

@@ -935,6 +935,27 @@ module tb_rz_l2_bank;
     end
   end
 
+  // Merges in flight, and merged last beats whose first beat was not the
+  // fill beat just before them
+  int unsigned          merge_peak = 0;
+  int unsigned          merge_interleaved = 0;
+  logic [MshrIdW-1:0]   last_fill_mshr = '0;
+  bit                   last_fill_first = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (merges - merge_fills > merge_peak) merge_peak = merges - merge_fills;
+      if (dut.d_fill) begin
+        if (dut.fill_merge && dut.d_fill_last &&
+            !(last_fill_first && (last_fill_mshr == dut.d_mshr))) begin
+          merge_interleaved++;
+        end
+        last_fill_mshr  = dut.d_mshr;
+        last_fill_first = !dut.d_fill_last;
+      end
+    end
+  end
+
   // Helpers for tests
   function automatic bit idle();
     for (int unsigned q = 0; q < Queues; q++) begin
@@ -2058,6 +2079,78 @@ module tb_rz_l2_bank;
     read_back("merge_retire");
   endtask
 
+  // Many partial lines merge at once, with their fill beats interleaved and
+  // plain misses among them, so the saved lines of many MSHRs are in use
+  // together. Some lines also get a store and an atomic that join the merge.
+  task automatic test_merge_many();
+    localparam int unsigned Lines = 48;
+    line_t lines[Lines];
+    logic [LineBytes-1:0] masks[Lines];
+    logic [LineBytes-1:0] extra;
+    int unsigned reads_before;
+    int unsigned wbs_before;
+    int unsigned fills_before;
+    int unsigned misses;
+    lat_min = 30;
+    lat_max = 90;
+    for (int unsigned round = 0; round < 3; round++) begin
+      foreach (lines[i]) begin
+        lines[i] = make_line(1600 + 64 * round + i, i);
+        masks[i] = {$urandom(), $urandom()};
+        if (masks[i] == '0 || masks[i] == '1) masks[i] = LineBytes'(64'h00f0_0000_0ff0_000f);
+        write(i % NumCu, lines[i], masks[i], random_data());
+      end
+      run_until_idle("merge_many store");
+      reads_before = mem_reads;
+      wbs_before = mem_wbs;
+      fills_before = merge_fills;
+      misses = 0;
+      foreach (lines[i]) begin
+        read((i + 5) % NumCu, lines[i]);
+        if (i % 3 == 0) begin
+          extra = LineBytes'(64'hff) << (8 * ((i + round) % 8));
+          write((i + 9) % NumCu, lines[i], extra, random_data());
+          masks[i] |= extra;
+        end
+        if (i % 3 == 1) atomic((i + 11) % NumCu, lines[i], 8 * (i % 8), RZ_AMO_ADD, 1'b1, 64'd3);
+        if (i % 2 == 0) begin
+          read((i + 7) % NumCu, make_line(1900 + 64 * round + i, i));
+          misses++;
+        end
+      end
+      run_until_idle("merge_many");
+      if (mem_reads - reads_before != Lines + misses) begin
+        fail($sformatf("round %0d: %0d memory reads, expected %0d", round, mem_reads - reads_before,
+                       Lines + misses));
+      end
+      if (mem_wbs != wbs_before) fail($sformatf("round %0d: partial line written back", round));
+      if (merge_fills - fills_before != Lines) begin
+        fail($sformatf("round %0d: %0d merged fills, expected %0d", round, merge_fills - fills_before,
+                       Lines));
+      end
+      // An atomic's word is dirty too
+      foreach (lines[i]) begin
+        if (i % 3 == 1) masks[i] |= LineBytes'(64'hff) << (8 * (i % 8));
+      end
+      flush_strobes(round, "merge_many flush");
+      foreach (lines[i]) begin
+        if (!wb_strb_seen.exists(lines[i])) fail($sformatf("merged line %h not dirty", lines[i]));
+        else if (wb_strb_seen[lines[i]] != masks[i]) begin
+          fail($sformatf("line %h strobe %h, expected %h", lines[i], wb_strb_seen[lines[i]],
+                         masks[i]));
+        end
+        if (acked_get(lines[i]) != gold_get(lines[i])) begin
+          fail($sformatf("line %h wrong in memory", lines[i]));
+        end
+      end
+    end
+    $display("INFO merge_many: up to %0d merges in flight, %0d merged last beats after another line's beat",
+             merge_peak, merge_interleaved);
+    if (merge_peak < 8) fail($sformatf("only %0d merges in flight at once", merge_peak));
+    if (merge_interleaved == 0) fail("no merged fill was interleaved with another fill");
+    read_back("merge_many");
+  endtask
+
   // Maintenance requests, one at a time as the control block sends them
   int unsigned maint_reqs = 0;
   int unsigned maint_dones = 0;
@@ -2416,6 +2509,7 @@ module tb_rz_l2_bank;
       "merge_join": fork test_merge_join(); join
       "merge_error": fork test_merge_error(); join
       "merge_retire": fork test_merge_retire(); join
+      "merge_many": fork test_merge_many(); join
       "walk_maint": fork test_walk_maint(); join
       "plru_reuse": fork test_plru_reuse(); join
       default: fail({"unknown test ", test_name});

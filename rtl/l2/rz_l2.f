@@ -2,7 +2,6 @@ rtl/l2/rz_l2_pkg.sv
 rtl/l2/rz_l2_atomic.sv
 rtl/l2/rz_l2_tags.sv
 rtl/l2/rz_l2_decide.sv
-rtl/l2/rz_l2_data_ram.sv
 rtl/l2/rz_l2_retire.sv
 rtl/l2/rz_l2_data.sv
 rtl/l2/rz_l2_mshr.sv

@@ -692,6 +692,17 @@ module rz_l2_bank
 
   assign data_read = d_valid && (d_src != L2_SRC_FILL) && d_uses_set && !d_cam_hit;
 
+  // Fill beat in T, as the tag stage registers it
+  logic fill_t_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fill_t_valid_q <= 1'b0;
+    else fill_t_valid_q <= enable_q && mem_fill_valid_i;
+  end
+
+  // Newest copy of the way in M, saved for a merge
+  logic [LineW-1:0] m_line;
+
   rz_l2_data #(
       .RetireDepth(RetireDepth)
   ) u_data (
@@ -704,6 +715,11 @@ module rz_l2_bank
       .way_i         (d_fill ? d_way : dec_way),
       .fill_data_i   (d_fill_data),
       .fill_keep_i   (fill_keep),
+      .save_i        (keep_m_valid_q),
+      .save_index_i  (keep_m_index_q),
+      .save_line_i   (m_line),
+      .fill_query_i  (fill_t_valid_q),
+      .fill_query_index_i(fill_mshr),
       .read_line_o   (read_line),
       .push_i        (w_valid),
       .push_set_i    (w_set),
@@ -790,6 +806,7 @@ module rz_l2_bank
       .read_line_i     (read_line),
       .late_dirty_row_i(late_dirty_row),
       .m_det_i         (m_det),
+      .m_line_o        (m_line),
       .m_rsp_valid_o   (m_rsp_valid),
       .m_rsp_o         (m_rsp),
       .a_rsp_valid_o   (a_rsp_valid),
@@ -1037,6 +1054,28 @@ module rz_l2_bank
       (!dec_dirty_write || d_dirty_valid));
   data_read_early_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_data_read |-> data_read);
+  // A merged fill beat finds the partial line that its allocation saved
+  logic [NumMshr-1:0] saved_known_q;
+  logic               saved_read_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved_known_q      <= '0;
+      saved_read_known_q <= 1'b0;
+    end else begin
+      if (dec_alloc) saved_known_q[alloc_index] <= 1'b0;
+      if (keep_m_valid_q) saved_known_q[keep_m_index_q] <= 1'b1;
+      saved_read_known_q <= saved_known_q[fill_mshr];
+    end
+  end
+
+  saved_before_fill_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_fill && fill_merge |-> saved_read_known_q);
+  saved_line_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep_m_valid_q |-> m_valid && (m_way == keep_m_way_q));
+
   fill_not_forwarded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       d_fill |-> !(a_writer && (u_exec_stage.a_set_q == d_set) &&

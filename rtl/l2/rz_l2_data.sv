@@ -1,9 +1,8 @@
-// L2 data array: four sub-banks interleaved by set[1:0], each two 256-bit
-// halves of single-port RAM, in front of the write-retire buffer
-// (rz_l2_retire). The D stage reads a whole line or writes one fill beat into
-// a half, skipping the dirty bytes of a partial line that the fill completes.
-// Lines waiting in the retire buffer are written to any sub-bank the D stage
-// leaves idle, and reads of such a line are served from the buffer.
+// L2 data array: four sub-banks picked by set[1:0], each two 256-bit halves
+// of one-port RAM without a write mask, and the write-retire buffer. D reads a
+// whole line or writes one fill beat. A fill that completes a partial line
+// gets its dirty bytes back from the copy its allocation saved by MSHR, so
+// every write to the array is a whole beat.
 module rz_l2_data
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -22,6 +21,15 @@ module rz_l2_data
     input logic [L2WayW-1:0] way_i,
     input logic [ BeatW-1:0] fill_data_i,
     input logic [LineBytes-1:0] fill_keep_i,
+
+    // Partial line read by a merging MSHR allocation, in M
+    input logic               save_i,
+    input logic [MshrIdW-1:0] save_index_i,
+    input logic [  LineW-1:0] save_line_i,
+
+    // Fill beat one cycle before D
+    input logic               fill_query_i,
+    input logic [MshrIdW-1:0] fill_query_index_i,
 
     // Line read in the previous cycle
     output logic [LineW-1:0] read_line_o,
@@ -53,6 +61,35 @@ module rz_l2_data
   logic [BeatBytes-1:0] fill_keep;
 
   assign fill_keep = fill_half_i ? fill_keep_i[LineBytes-1:BeatBytes] : fill_keep_i[BeatBytes-1:0];
+
+  // Saved partial lines. The line is written in M of the allocation and read
+  // the cycle before each fill beat reaches D, which is always later because
+  // the memory read leaves after the allocation.
+  logic [LineW-1:0] saved_line;
+  logic [BeatW-1:0] saved_beat;
+  logic [BeatW-1:0] fill_beat;
+
+  rz_ram_1r1w #(
+      .Depth(NumMshr),
+      .Width(LineW)
+  ) u_saved_ram (
+      .clk_i  (clk_i),
+      .we_i   (save_i),
+      .waddr_i(save_index_i),
+      .wdata_i(save_line_i),
+      .re_i   (fill_query_i),
+      .raddr_i(fill_query_index_i),
+      .rdata_o(saved_line)
+  );
+
+  assign saved_beat = fill_half_i ? saved_line[LineW-1:BeatW] : saved_line[BeatW-1:0];
+
+  // Whole fill beat with the dirty bytes put back
+  always_comb begin
+    for (int unsigned b = 0; b < BeatBytes; b++) begin
+      fill_beat[b*8+:8] = fill_keep[b] ? saved_beat[b*8+:8] : fill_data_i[b*8+:8];
+    end
+  end
 
   assign access = read_i || fill_i;
   assign access_sub = set_i[L2SubW-1:0];
@@ -94,39 +131,35 @@ module rz_l2_data
     assign pop_here = pop && (pop_sub == L2SubW'(sub));
 
     for (genvar half = 0; half < 2; half++) begin : g_half
-      logic                 req;
-      logic                 we;
-      logic [ RamAddrW-1:0] addr;
-      logic [BeatBytes-1:0] byte_en;
-      logic [    BeatW-1:0] wdata;
+      logic                req;
+      logic                we;
+      logic [RamAddrW-1:0] addr;
+      logic [   BeatW-1:0] wdata;
 
       always_comb begin
         if (access_here) begin
-          req     = read_i || (fill_half_i == 1'(half));
-          we      = fill_i;
-          addr    = {set_i[L2SetW-1:L2SubW], way_i};
-          byte_en = ~fill_keep;
-          wdata   = fill_data_i;
+          req   = read_i || (fill_half_i == 1'(half));
+          we    = fill_i;
+          addr  = {set_i[L2SetW-1:L2SubW], way_i};
+          wdata = fill_beat;
         end else begin
-          req     = pop_here;
-          we      = pop_here;
-          addr    = {pop_set[L2SetW-1:L2SubW], pop_way};
-          byte_en = '1;
-          wdata   = pop_line[half*BeatW+:BeatW];
+          req   = pop_here;
+          we    = pop_here;
+          addr  = {pop_set[L2SetW-1:L2SubW], pop_way};
+          wdata = pop_line[half*BeatW+:BeatW];
         end
       end
 
-      rz_l2_data_ram #(
+      rz_ram_sp #(
           .Depth(RamDepth),
           .Width(BeatW)
       ) u_ram (
-          .clk_i    (clk_i),
-          .req_i    (req),
-          .we_i     (we),
-          .addr_i   (addr),
-          .byte_en_i(byte_en),
-          .wdata_i  (wdata),
-          .rdata_o  (rdata[sub][half])
+          .clk_i  (clk_i),
+          .req_i  (req),
+          .we_i   (we),
+          .addr_i (addr),
+          .wdata_i(wdata),
+          .rdata_o(rdata[sub][half])
       );
     end
   end

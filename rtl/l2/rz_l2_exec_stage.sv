@@ -31,6 +31,9 @@ module rz_l2_exec_stage
     input logic    [   L2Ways-1:0][LineBytes-1:0] late_dirty_row_i,
     input l2_det_t                                m_det_i,
 
+    // Newest copy of the M-stage way
+    output logic [LineW-1:0] m_line_o,
+
     // Responses, the M stage's and the older A stage's
     output logic              m_rsp_valid_o,
     output xrsp_t             m_rsp_o,
@@ -94,6 +97,7 @@ module rz_l2_exec_stage
   assign w_forward = w_valid_q && (w_set_q == m_set_i) && (w_way_q == m_way_i);
   assign stored_line = w_forward ? w_line_q : read_line_i;
   assign m_line = a_forward ? new_line : stored_line;
+  assign m_line_o = m_line;
 
   // Responses made in M
   always_comb begin

@@ -192,10 +192,6 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   Verilation runs on one core for about five minutes before the C++ compile.
   The run used about 5,600 s of CPU, so a 2-core machine needs at least 47
   minutes. That is an estimate from the CPU time, not a run.
-- The fill merge for partial lines writes the L2 data array with a byte
-  write mask (`rz_l2_data_ram`). The ASAP7 fakeram macros have none, so the
-  data array does not map to them as it stands (see the microarchitecture
-  notes).
 - With fifteen CUs streaming load misses to one bank at 16x8, a promoted
   acquire whose drain goes to that bank took 833 to 1,211 cycles in three of
   four rounds of `promo_drain_mshr_full` (56 in the first), and the bank's
