@@ -706,26 +706,26 @@ module rz_l2_bank
   rz_l2_data #(
       .RetireDepth(RetireDepth)
   ) u_data (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .read_i        (data_read),
-      .fill_i        (d_fill && !d_fill_err),
-      .fill_half_i   (d_fill_last),
-      .set_i         (d_set),
-      .way_i         (d_fill ? d_way : dec_way),
-      .fill_data_i   (d_fill_data),
-      .fill_keep_i   (fill_keep),
-      .save_i        (keep_m_valid_q),
-      .save_index_i  (keep_m_index_q),
-      .save_line_i   (m_line),
-      .fill_query_i  (fill_t_valid_q),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_i            (data_read),
+      .fill_i            (d_fill && !d_fill_err),
+      .fill_half_i       (d_fill_last),
+      .set_i             (d_set),
+      .way_i             (d_fill ? d_way : dec_way),
+      .fill_data_i       (d_fill_data),
+      .fill_keep_i       (fill_keep),
+      .save_i            (keep_m_valid_q),
+      .save_index_i      (keep_m_index_q),
+      .save_line_i       (m_line),
+      .fill_query_i      (fill_t_valid_q),
       .fill_query_index_i(fill_mshr),
-      .read_line_o   (read_line),
-      .push_i        (w_valid),
-      .push_set_i    (w_set),
-      .push_way_i    (w_way),
-      .push_line_i   (w_line),
-      .retire_count_o(retire_count)
+      .read_line_o       (read_line),
+      .push_i            (w_valid),
+      .push_set_i        (w_set),
+      .push_way_i        (w_way),
+      .push_line_i       (w_line),
+      .retire_count_o    (retire_count)
   );
 
   // M stage
@@ -1054,6 +1054,7 @@ module rz_l2_bank
       (!dec_dirty_write || d_dirty_valid));
   data_read_early_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_data_read |-> data_read);
+
   // A merged fill beat finds the partial line that its allocation saved
   logic [NumMshr-1:0] saved_known_q;
   logic               saved_read_known_q;
