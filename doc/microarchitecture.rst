@@ -264,9 +264,10 @@ merged beats of different lines in one sub-bank half collide, so it needs a
 queue as deep as the merged beats in flight (up to 128). The retire buffer
 cannot promise a free entry either, because a sub-bank that D keeps busy
 never retires its entries. The saved line has one entry per MSHR and costs
-no cycle, so fills keep their rate of one beat per cycle and the merged load
-is as fast as before. The price is 32 Kbit per bank, 6% of the 512 Kbit of
-line data.
+no cycle, so fills keep their rate of one beat per cycle. The full-line load
+of ``partial_line_read`` (``make test-top``) took 250 cycles at 2x1 and 249
+at 4x2 both with the byte-masked array and with this one. The price is 32
+Kbit per bank, 6% of the 512 Kbit of line data.
 
 The rule from DR17 is unchanged. A walk skips a way with an active MSHR and
 comes back after the fill and its targets, so it never drops a partial line
