@@ -1,4 +1,5 @@
 // Rizhao-SCC transaction-level reference model
+#define _POSIX_C_SOURCE 200809L
 #include "rz_ref.h"
 
 #include <stdarg.h>
@@ -6,6 +7,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 
 enum { OP_LOAD, OP_STORE, OP_ATOMIC, OP_FENCE };
 enum {
@@ -21,7 +23,7 @@ enum {
   AMO_LAST = AMO_CAS
 };
 enum { ORDER_ACQUIRE_BIT = 1, ORDER_RELEASE_BIT = 2 };
-enum { KIND_ERR, KIND_RULE1, KIND_RULE2, KIND_RULE3, KIND_USAGE, NUM_KINDS };
+enum { KIND_ERR, KIND_RULE1, KIND_RULE2, KIND_RULE3, KIND_USAGE, KIND_UNDECIDED, NUM_KINDS };
 
 #define MAX_CU 16
 #define WAVEFRONTS 16
@@ -42,6 +44,7 @@ enum { KIND_ERR, KIND_RULE1, KIND_RULE2, KIND_RULE3, KIND_USAGE, NUM_KINDS };
 #define BLOCK_CAP 2048
 #define BLOCK_FIRST_SEARCH 32
 #define BLOCK_BUDGET 1000000
+#define BLOCK_FIRST_SLICE 4096
 
 // ---------------------------------------------------------------------------
 // Vector clocks
@@ -185,7 +188,9 @@ static struct {
 
   long requests, responses, loads_checked, bytes_checked, atomics_checked;
   long deferred_checks, unchecked_bytes, truncations, mixed_words, synchronized;
-  long blocks_ordered, blocks_untracked, block_searches;
+  long blocks_ordered, blocks_untracked, block_searches, blocks_undecided;
+  long block_steps, block_steps_max;
+  double block_seconds, block_seconds_max;
   long errors, kind_errors[NUM_KINDS];
   long printed;
   int print_limit;
@@ -242,6 +247,35 @@ static uint64_t unpack_mask(const svBitVecVal* vec) {
 }
 
 static uint64_t byte_of(uint64_t value, int index) { return (value >> (8 * index)) & 0xff; }
+
+// ---------------------------------------------------------------------------
+// Call trace
+//
+// With RZ_REF_TRACE set to a file name, every call into the model is written
+// there one per line, so that a run can be replayed without the simulator
+// (dv/model/test/replay_rz_ref.c).
+
+static FILE* trace_file;
+static int trace_opened;
+
+static FILE* trace(void) {
+  if (!trace_opened) {
+    const char* name = getenv("RZ_REF_TRACE");
+    trace_opened = 1;
+    if (name && *name) {
+      trace_file = fopen(name, "w");
+      if (!trace_file) fprintf(stderr, "rz_ref: cannot open trace file %s\n", name);
+    }
+  }
+  return trace_file;
+}
+
+static void trace_line(FILE* file, const svBitVecVal* vec) {
+  uint8_t bytes[LINE_BYTES];
+  unpack_line(vec, bytes);
+  fputc(' ', file);
+  for (int i = 0; i < LINE_BYTES; i++) fprintf(file, "%02x", bytes[i]);
+}
 
 // ---------------------------------------------------------------------------
 // Hash map with 64-bit keys, no deletion
@@ -429,7 +463,7 @@ static int violation(int kind, long long cycle, const char* format, ...) {
   m.errors++;
   m.kind_errors[kind]++;
   if (m.printed < m.print_limit) {
-    static const char* names[] = {"err", "rule 1", "rule 2", "rule 3", "usage"};
+    static const char* names[] = {"err", "rule 1", "rule 2", "rule 3", "usage", "undecided"};
     va_list args;
     va_start(args, format);
     printf("rz_ref: cycle %lld: %s: ", cycle, names[kind]);
@@ -851,6 +885,18 @@ static block* block_get(uint64_t addr) {
   return b;
 }
 
+// The search keeps two aids besides the block value. Orders already found to
+// be dead ends are remembered by the set of placed events and the value, so
+// no two paths that reach the same point are followed twice. And every byte
+// an atomic reads is pinned once no unplaced event can still write the value
+// it returned there: from then on the byte may not change before that atomic,
+// so a wrong choice is given up at once rather than many steps later.
+
+typedef struct dead_key {
+  uint64_t placed;
+  uint64_t value;
+} dead_key;
+
 typedef struct order_search {
   block* b;
   request** items;
@@ -865,11 +911,26 @@ typedef struct order_search {
   uint8_t state[8];
   uint64_t* keys;
   uint64_t placed_hash;
-  uint64_t* dead;
-  size_t dead_capacity;
+  dead_key* dead;
+  size_t dead_capacity, dead_count;
   int first_free;
   int** ready;
   long budget;
+
+  // Pins: need[i * 8 + k] is the byte atomic i read at k, writers[] counts
+  // the unplaced events that may still write it there, and supplies[j] lists
+  // the pairs (i * 8 + k) that event j can write
+  uint8_t* need;
+  uint8_t* reads;
+  int* writers;
+  int** supplies;
+  int* num_supplies;
+  int pin_count[8];
+  uint8_t pin_value[8];
+
+  uint32_t* deadline;
+  uint64_t* rank;
+  int strategy, undecided;
 } order_search;
 
 static int must_precede(const request* u, const request* x) {
@@ -877,10 +938,10 @@ static int must_precede(const request* u, const request* x) {
   return u->op == OP_ATOMIC && u->resp_seq < x->id;
 }
 
-static uint64_t state_hash(const uint8_t* state) {
+static uint64_t state_word(const uint8_t* state) {
   uint64_t value = 0;
   memcpy(&value, state, 8);
-  return hash_key(value ^ 0x9e3779b97f4a7c15ULL);
+  return value;
 }
 
 // Bytes of the block that an event writes, and the values
@@ -901,6 +962,11 @@ static int event_effect(const order_search* s, const request* r, uint8_t* bytes)
   return (r->size64 ? 0xff : 0xf) << start;
 }
 
+static int read_mask(const request* r) {
+  if (r->op != OP_ATOMIC) return 0;
+  return (r->size64 ? 0xff : 0xf) << (int)(r->addr & 7);
+}
+
 static int reads_state(const order_search* s, const request* r) {
   if (r->op != OP_ATOMIC) return 1;
   int start = (int)(r->addr & 7);
@@ -917,40 +983,95 @@ static int changes_state(const order_search* s, const request* r) {
   return 0;
 }
 
-static int dead_lookup(const order_search* s, uint64_t key) {
-  size_t slot = (size_t)key & (s->dead_capacity - 1);
-  for (int probes = 0; probes < 64 && s->dead[slot]; probes++) {
-    if (s->dead[slot] == key) return 1;
+static size_t dead_slot(const order_search* s, dead_key key) {
+  return (size_t)hash_key(key.placed ^ hash_key(key.value)) & (s->dead_capacity - 1);
+}
+
+static int dead_lookup(const order_search* s, dead_key key) {
+  size_t slot = dead_slot(s, key);
+  while (s->dead[slot].placed) {
+    if (s->dead[slot].placed == key.placed && s->dead[slot].value == key.value) return 1;
     slot = (slot + 1) & (s->dead_capacity - 1);
   }
   return 0;
 }
 
-static void dead_insert(order_search* s, uint64_t key) {
-  size_t slot = (size_t)key & (s->dead_capacity - 1);
-  int probes = 0;
-  while (s->dead[slot] && probes++ < 64) slot = (slot + 1) & (s->dead_capacity - 1);
-  if (!s->dead[slot]) s->dead[slot] = key;
+static void dead_insert(order_search* s, dead_key key) {
+  if (2 * (s->dead_count + 1) > s->dead_capacity) {
+    dead_key* old = s->dead;
+    size_t old_capacity = s->dead_capacity;
+    s->dead_capacity *= 2;
+    s->dead = xcalloc(s->dead_capacity, sizeof(dead_key));
+    for (size_t i = 0; i < old_capacity; i++)
+      if (old[i].placed) {
+        size_t slot = dead_slot(s, old[i]);
+        while (s->dead[slot].placed) slot = (slot + 1) & (s->dead_capacity - 1);
+        s->dead[slot] = old[i];
+      }
+    free(old);
+  }
+  size_t slot = dead_slot(s, key);
+  while (s->dead[slot].placed) {
+    if (s->dead[slot].placed == key.placed && s->dead[slot].value == key.value) return;
+    slot = (slot + 1) & (s->dead_capacity - 1);
+  }
+  s->dead[slot] = key;
+  s->dead_count++;
 }
 
-static void place(order_search* s, int i, uint8_t* saved) {
+static void pin_add(order_search* s, int k, uint8_t value, int* conflict) {
+  if (s->pin_count[k] && s->pin_value[k] != value) *conflict = 1;
+  if (s->state[k] != value) *conflict = 1;
+  if (!s->pin_count[k]) s->pin_value[k] = value;
+  s->pin_count[k]++;
+}
+
+// Returns whether the placement breaks a pin, in which case the caller
+// takes it back without going further
+static int place(order_search* s, int i, uint8_t* saved) {
   uint8_t bytes[8];
+  int conflict = 0;
   memcpy(saved, s->state, 8);
+
+  // The atomic's own pins end here
+  for (int k = 0; k < 8; k++)
+    if (((s->reads[i] >> k) & 1) && !s->writers[i * 8 + k]) s->pin_count[k]--;
+
   int mask = event_effect(s, s->items[i], bytes);
   for (int k = 0; k < 8; k++)
-    if ((mask >> k) & 1) s->state[k] = bytes[k];
+    if ((mask >> k) & 1) {
+      s->state[k] = bytes[k];
+      if (s->pin_count[k] && s->pin_value[k] != bytes[k]) conflict = 1;
+    }
+
+  for (int n = 0; n < s->num_supplies[i]; n++) {
+    int pair = s->supplies[i][n];
+    if (--s->writers[pair] == 0 && !s->used[pair / 8]) pin_add(s, pair % 8, s->need[pair], &conflict);
+  }
+
   s->used[i] = 1;
   while (s->first_free < s->count && s->used[s->first_free]) s->first_free++;
   s->placed_hash ^= s->keys[i];
   for (int k = 0; k < s->num_after[i]; k++) s->pending_before[s->after[i][k]]--;
+  return conflict;
 }
 
 static void unplace(order_search* s, int i, const uint8_t* saved) {
-  memcpy(s->state, saved, 8);
   s->used[i] = 0;
   if (i < s->first_free) s->first_free = i;
   s->placed_hash ^= s->keys[i];
   for (int k = 0; k < s->num_after[i]; k++) s->pending_before[s->after[i][k]]++;
+
+  for (int n = s->num_supplies[i] - 1; n >= 0; n--) {
+    int pair = s->supplies[i][n];
+    if (s->writers[pair]++ == 0 && !s->used[pair / 8]) s->pin_count[pair % 8]--;
+  }
+  memcpy(s->state, saved, 8);
+  for (int k = 0; k < 8; k++)
+    if (((s->reads[i] >> k) & 1) && !s->writers[i * 8 + k]) {
+      if (!s->pin_count[k]) s->pin_value[k] = s->need[i * 8 + k];
+      s->pin_count[k]++;
+    }
 }
 
 // Whether placing store i lets an atomic that is otherwise ready read the
@@ -972,6 +1093,19 @@ static int enables_atomic(order_search* s, int i, int end) {
   return found;
 }
 
+static int order_step(order_search* s, int depth);
+
+static int try_item(order_search* s, int depth, int i) {
+  uint8_t saved[8];
+  int found = 0;
+  if (!place(s, i, saved)) {
+    s->order[depth] = i;
+    found = order_step(s, depth + 1);
+  }
+  unplace(s, i, saved);
+  return found;
+}
+
 static int order_step(order_search* s, int depth) {
   if (depth > s->best_depth) {
     s->best_depth = depth;
@@ -979,10 +1113,8 @@ static int order_step(order_search* s, int depth) {
   }
   if (depth == s->count) return 1;
   if (--s->budget < 0) return 0;
-  uint64_t key = (s->placed_hash ^ state_hash(s->state)) | 1;
+  dead_key key = {s->placed_hash | 1, state_word(s->state)};
   if (dead_lookup(s, key)) return 0;
-
-  uint8_t saved[8];
 
   // Items are sorted by request, and nothing issued after the response of
   // an unplaced atomic can come next, which bounds every scan below
@@ -999,10 +1131,7 @@ static int order_step(order_search* s, int depth) {
     request* x = s->items[i];
     if (s->used[i] || s->pending_before[i] || x->op != OP_ATOMIC || !reads_state(s, x) || changes_state(s, x))
       continue;
-    place(s, i, saved);
-    s->order[depth] = i;
-    int found = order_step(s, depth + 1);
-    unplace(s, i, saved);
+    int found = try_item(s, depth, i);
     if (!found && s->budget >= 0) dead_insert(s, key);
     return found;
   }
@@ -1023,27 +1152,31 @@ static int order_step(order_search* s, int depth) {
     s->ready[depth][k] = i;
   }
   for (int k = 0; k < num_ready; k++) {
-    int i = s->ready[depth][k];
-    place(s, i, saved);
-    s->order[depth] = i;
-    int found = order_step(s, depth + 1);
-    unplace(s, i, saved);
-    if (found) return 1;
+    if (try_item(s, depth, s->ready[depth][k])) return 1;
     if (s->budget < 0) return 0;
   }
-  for (int pass = 1; pass < 3; pass++)
-    for (int i = s->first_free; i < end; i++) {
-      request* x = s->items[i];
-      if (s->used[i] || s->pending_before[i] || (x->op == OP_ATOMIC) != (pass == 0)) continue;
-      if (!reads_state(s, x)) continue;
-      if (pass > 0 && enables_atomic(s, i, end) != (pass == 1)) continue;
-      place(s, i, saved);
-      s->order[depth] = i;
-      int found = order_step(s, depth + 1);
-      unplace(s, i, saved);
-      if (found) return 1;
-      if (s->budget < 0) return 0;
+
+  // The first strategy tries stores by their deadline, the earliest
+  // response among the atomics they must precede, since a store can sit in
+  // its CU's buffer for a long time. The second tries them in the order of
+  // their requests.
+  num_ready = 0;
+  for (int i = s->first_free; i < end; i++) {
+    request* x = s->items[i];
+    if (s->used[i] || s->pending_before[i] || x->op == OP_ATOMIC) continue;
+    uint64_t rank = ((uint64_t)!enables_atomic(s, i, end) << 32) | (s->strategy ? x->id : s->deadline[i]);
+    int k = num_ready++;
+    while (k > 0 && s->rank[s->ready[depth][k - 1]] > rank) {
+      s->ready[depth][k] = s->ready[depth][k - 1];
+      k--;
     }
+    s->ready[depth][k] = i;
+    s->rank[i] = rank;
+  }
+  for (int k = 0; k < num_ready; k++) {
+    if (try_item(s, depth, s->ready[depth][k])) return 1;
+    if (s->budget < 0) return 0;
+  }
   dead_insert(s, key);
   return 0;
 }
@@ -1053,10 +1186,16 @@ static void report_block(order_search* s, long long cycle) {
   block* b = s->b;
   int atomics = 0, stores = 0;
   for (int i = 0; i < s->count; i++) atomics += s->items[i]->op == OP_ATOMIC, stores += s->items[i]->op == OP_STORE;
-  violation(KIND_RULE2, cycle,
-            "atomics on block 0x%010llx cannot be put in one order with its plain stores%s (%d atomics, %d stores; "
-            "an update was lost or an atomic was reordered)",
-            (unsigned long long)b->addr, s->budget < 0 ? " within the search limit" : "", atomics, stores);
+  if (s->undecided)
+    violation(KIND_UNDECIDED, cycle,
+              "the order of the atomics on block 0x%010llx with its plain stores is undecided after %d steps "
+              "(%d atomics, %d stores), which counts as a failure",
+              (unsigned long long)b->addr, BLOCK_BUDGET, atomics, stores);
+  else
+    violation(KIND_RULE2, cycle,
+              "atomics on block 0x%010llx cannot be put in one order with its plain stores (%d atomics, %d stores; "
+              "an update was lost or an atomic was reordered)",
+              (unsigned long long)b->addr, atomics, stores);
   if (m.printed > m.print_limit) return;
 
   // Replay the longest order found and show where it stops
@@ -1111,19 +1250,24 @@ static int block_search(block* b, long long cycle) {
   s.best_order = xcalloc((size_t)n + 1, sizeof(int));
   s.keys = xcalloc((size_t)n + 1, sizeof(uint64_t));
   s.ready = xcalloc((size_t)n + 1, sizeof(int*));
-  s.dead_capacity = 1 << 16;
-  s.dead = xcalloc(s.dead_capacity, sizeof(uint64_t));
-  s.budget = BLOCK_BUDGET;
+  s.dead_capacity = 1 << 12;
+  s.dead = xcalloc(s.dead_capacity, sizeof(dead_key));
   memcpy(s.state, b->start, 8);
+  struct timespec started, stopped;
+  clock_gettime(CLOCK_MONOTONIC, &started);
 
+  s.deadline = xcalloc((size_t)n + 1, sizeof(uint32_t));
+  s.rank = xcalloc((size_t)n + 1, sizeof(uint64_t));
   int* scratch_after = xcalloc((size_t)n + 1, sizeof(int));
   for (int i = 0; i < n; i++) {
     int count = 0;
+    s.deadline[i] = UINT32_MAX;
     s.keys[i] = hash_key(((uint64_t)s.items[i]->id << 20) ^ 0x5bd1e995ULL);
     for (int j = 0; j < n; j++)
       if (j != i && must_precede(s.items[i], s.items[j])) {
         scratch_after[count++] = j;
         s.pending_before[j]++;
+        if (s.items[j]->op == OP_ATOMIC && s.items[j]->resp_seq < s.deadline[i]) s.deadline[i] = s.items[j]->resp_seq;
       }
     s.after[i] = xcalloc((size_t)count + 1, sizeof(int));
     memcpy(s.after[i], scratch_after, (size_t)count * sizeof(int));
@@ -1131,7 +1275,103 @@ static int block_search(block* b, long long cycle) {
   }
   free(scratch_after);
 
-  int found = order_step(&s, 0);
+  // Who may write each byte an atomic read
+  s.need = xcalloc((size_t)n * 8 + 1, 1);
+  s.reads = xcalloc((size_t)n + 1, 1);
+  s.writers = xcalloc((size_t)n * 8 + 1, sizeof(int));
+  s.supplies = xcalloc((size_t)n + 1, sizeof(int*));
+  s.num_supplies = xcalloc((size_t)n + 1, sizeof(int));
+  uint8_t* effect = xcalloc((size_t)n * 8 + 1, 1);
+  uint8_t* effect_mask = xcalloc((size_t)n + 1, 1);
+  for (int j = 0; j < n; j++) effect_mask[j] = (uint8_t)event_effect(&s, s.items[j], &effect[j * 8]);
+  for (int i = 0; i < n; i++) {
+    s.reads[i] = (uint8_t)read_mask(s.items[i]);
+    int start = (int)(s.items[i]->addr & 7);
+    for (int k = 0; k < 8; k++)
+      if ((s.reads[i] >> k) & 1) s.need[i * 8 + k] = (uint8_t)byte_of(s.items[i]->old_value, k - start);
+  }
+
+  // Everything that must come after each event, as bit sets. A writer of
+  // the right value is no use to atomic i when it must come after i, or
+  // when it must come before another write of the byte that in turn must
+  // come before i.
+  int row = (n + 63) / 64;
+  uint64_t* reach = xcalloc((size_t)n * (size_t)row + 1, sizeof(uint64_t));
+  uint64_t* before = xcalloc((size_t)n * (size_t)row + 1, sizeof(uint64_t));
+  uint64_t* overwrite = xcalloc((size_t)row + 1, sizeof(uint64_t));
+  for (int changed = 1; changed;) {
+    changed = 0;
+    for (int i = n - 1; i >= 0; i--)
+      for (int a = 0; a < s.num_after[i]; a++) {
+        int j = s.after[i][a];
+        uint64_t* to = &reach[(size_t)i * row];
+        uint64_t bit = 1ULL << (j % 64);
+        if (!(to[j / 64] & bit)) changed = 1;
+        to[j / 64] |= bit;
+        for (int w = 0; w < row; w++) {
+          uint64_t merged = to[w] | reach[(size_t)j * row + w];
+          changed |= merged != to[w];
+          to[w] = merged;
+        }
+      }
+  }
+  for (int i = 0; i < n; i++)
+    for (int j = 0; j < n; j++)
+      if ((reach[(size_t)i * row + j / 64] >> (j % 64)) & 1) before[(size_t)j * row + i / 64] |= 1ULL << (i % 64);
+
+  int* capacity = xcalloc((size_t)n + 1, sizeof(int));
+  for (int i = 0; i < n; i++)
+    for (int k = 0; k < 8; k++) {
+      if (!((s.reads[i] >> k) & 1)) continue;
+      memset(overwrite, 0, (size_t)row * sizeof(uint64_t));
+      for (int p = 0; p < n; p++)
+        if (((before[(size_t)i * row + p / 64] >> (p % 64)) & 1) && ((effect_mask[p] >> k) & 1) &&
+            effect[p * 8 + k] != s.need[i * 8 + k])
+          overwrite[p / 64] |= 1ULL << (p % 64);
+      for (int j = 0; j < n; j++) {
+        if (j == i || !((effect_mask[j] >> k) & 1) || effect[j * 8 + k] != s.need[i * 8 + k]) continue;
+        if ((reach[(size_t)i * row + j / 64] >> (j % 64)) & 1) continue;
+        int hidden = 0;
+        for (int w = 0; w < row && !hidden; w++) hidden = (reach[(size_t)j * row + w] & overwrite[w]) != 0;
+        if (hidden) continue;
+        PUSH(s.supplies[j], s.num_supplies[j], capacity[j], i * 8 + k);
+        s.writers[i * 8 + k]++;
+      }
+    }
+  free(capacity);
+  free(reach);
+  free(before);
+  free(overwrite);
+  free(effect);
+  free(effect_mask);
+  int conflict = 0;
+  for (int i = 0; i < n; i++)
+    for (int k = 0; k < 8; k++)
+      if (((s.reads[i] >> k) & 1) && !s.writers[i * 8 + k]) pin_add(&s, k, s.need[i * 8 + k], &conflict);
+
+  // Heuristics that fit one history can go badly wrong on another, so the
+  // two strategies take turns with growing slices of the step limit. Dead
+  // ends are only recorded once fully explored, so the table carries over.
+  // A slice that ends without running out of steps has decided.
+  int found = 0;
+  long steps = 0;
+  for (int round = 0; !conflict && !found && steps < BLOCK_BUDGET; round++) {
+    long slice = (long)BLOCK_FIRST_SLICE << (round / 2);
+    if (slice > BLOCK_BUDGET - steps) slice = BLOCK_BUDGET - steps;
+    s.strategy = round % 2;
+    s.budget = slice;
+    found = order_step(&s, 0);
+    steps += slice - (s.budget < 0 ? 0 : s.budget);
+    if (s.budget >= 0) break;
+  }
+  s.undecided = !conflict && !found && s.budget < 0;
+  clock_gettime(CLOCK_MONOTONIC, &stopped);
+  double seconds = (double)(stopped.tv_sec - started.tv_sec) + 1e-9 * (double)(stopped.tv_nsec - started.tv_nsec);
+  m.block_steps += steps;
+  m.block_seconds += seconds;
+  if (steps > m.block_steps_max) m.block_steps_max = steps;
+  if (seconds > m.block_seconds_max) m.block_seconds_max = seconds;
+  if (s.undecided) m.blocks_undecided++;
   if (found) {
     if (!b->ordered) m.blocks_ordered++;
     b->ordered = 1;
@@ -1152,6 +1392,14 @@ static int block_search(block* b, long long cycle) {
   free(s.best_order);
   free(s.keys);
   free(s.dead);
+  for (int i = 0; i < n; i++) free(s.supplies[i]);
+  free(s.supplies);
+  free(s.num_supplies);
+  free(s.need);
+  free(s.reads);
+  free(s.deadline);
+  free(s.rank);
+  free(s.writers);
   return !found;
 }
 
@@ -1436,11 +1684,16 @@ static int search_step(search* s, int depth, uint64_t value, int wildcard, const
 
 static void report_lost(word* w, request** items, int count, int out_of_budget, long long cycle) {
   char text[160];
-  violation(KIND_RULE2, cycle,
-            "atomics on %d-byte word 0x%010llx cannot be put in one order from value 0x%llx%s "
-            "(an update was lost or an old value is wrong)",
-            w->bytes, (unsigned long long)w->addr, (unsigned long long)w->entries[w->tail].value,
-            out_of_budget ? " within the search limit" : "");
+  if (out_of_budget)
+    violation(KIND_UNDECIDED, cycle,
+              "the order of the atomics on %d-byte word 0x%010llx from value 0x%llx is undecided after %d steps, "
+              "which counts as a failure",
+              w->bytes, (unsigned long long)w->addr, (unsigned long long)w->entries[w->tail].value, SEARCH_BUDGET);
+  else
+    violation(KIND_RULE2, cycle,
+              "atomics on %d-byte word 0x%010llx cannot be put in one order from value 0x%llx "
+              "(an update was lost or an old value is wrong)",
+              w->bytes, (unsigned long long)w->addr, (unsigned long long)w->entries[w->tail].value);
   if (m.printed > m.print_limit) return;
   if (w->entries[w->tail].writer)
     printf("    latest: %s wrote 0x%llx\n", describe(w->entries[w->tail].writer, text, sizeof(text)),
@@ -1700,6 +1953,7 @@ static void free_all(void) {
 }
 
 void rz_ref_init(int num_cu, int num_banks) {
+  if (trace()) fprintf(trace_file, "init %d %d\n", num_cu, num_banks);
   if (m.initialized) free_all();
   memset(&m, 0, sizeof(m));
   m.live.live_next = m.live.live_prev = &m.live;
@@ -1716,22 +1970,30 @@ static void ensure_init(void) {
 
 void rz_ref_mem_init(long long line_addr, const svBitVecVal* line512) {
   ensure_init();
+  if (trace()) {
+    fprintf(trace_file, "mem %llx", (unsigned long long)line_addr);
+    trace_line(trace_file, line512);
+    fputc('\n', trace_file);
+  }
   line* ln = line_get((uint64_t)line_addr);
   unpack_line(line512, ln->init);
 }
 
 void rz_ref_poison_line(long long line_addr) {
   ensure_init();
+  if (trace()) fprintf(trace_file, "poison %llx\n", (unsigned long long)line_addr);
   line_get((uint64_t)line_addr)->poisoned = 1;
 }
 
 void rz_ref_unpoison_line(long long line_addr) {
   ensure_init();
+  if (trace()) fprintf(trace_file, "unpoison %llx\n", (unsigned long long)line_addr);
   line_get((uint64_t)line_addr)->poisoned = 0;
 }
 
 void rz_ref_set_print_limit(int limit) {
   ensure_init();
+  if (trace()) fprintf(trace_file, "limit %d\n", limit);
   m.print_limit = limit < 0 ? 0 : limit;
 }
 
@@ -1742,6 +2004,13 @@ int rz_ref_issue(int cu, int wf, int tag, int op, long long addr, const svBitVec
                  const svBitVecVal* data512, int amo, int size64, long long operand, long long compare,
                  int order, int scope, long long cycle) {
   ensure_init();
+  if (trace()) {
+    fprintf(trace_file, "issue %d %d %d %d %llx %llx", cu, wf, tag, op, (unsigned long long)addr,
+            (unsigned long long)unpack_mask(mask64));
+    trace_line(trace_file, data512);
+    fprintf(trace_file, " %d %d %llx %llx %d %d %lld\n", amo, size64, (unsigned long long)operand,
+            (unsigned long long)compare, order, scope, cycle);
+  }
   m.requests++;
   if (cu < 0 || cu >= m.num_cu || wf < 0 || wf >= WAVEFRONTS || tag < 0 || tag >= NUM_TAGS || op < 0 || op > 3)
     return violation(KIND_USAGE, cycle, "request with cu %d wf %d tag %d op %d is out of range", cu, wf, tag, op);
@@ -1922,6 +2191,11 @@ static int complete_atomic(request* r, const uint8_t* bytes, int err, int poison
 
 int rz_ref_complete(int cu, int tag, const svBitVecVal* data512, int err, long long cycle) {
   ensure_init();
+  if (trace()) {
+    fprintf(trace_file, "complete %d %d", cu, tag);
+    trace_line(trace_file, data512);
+    fprintf(trace_file, " %d %lld\n", err, cycle);
+  }
   m.responses++;
   if (cu < 0 || cu >= m.num_cu || tag < 0 || tag >= NUM_TAGS)
     return violation(KIND_RULE3, cycle, "response on cu %d with tag %d is out of range", cu, tag);
@@ -1993,6 +2267,10 @@ int rz_ref_complete(int cu, int tag, const svBitVecVal* data512, int err, long l
 
 int rz_ref_final(long long cycle) {
   ensure_init();
+  if (trace()) {
+    fprintf(trace_file, "final %lld\n", cycle);
+    fflush(trace_file);
+  }
   char text[160];
   int found = 0;
 
@@ -2032,6 +2310,12 @@ int rz_ref_word_value(long long addr, int size64, long long* value) {
 // must hold the end of its chain.
 int rz_ref_check_line(long long line_addr, const svBitVecVal* line512, long long cycle) {
   ensure_init();
+  if (trace()) {
+    fprintf(trace_file, "check %llx", (unsigned long long)line_addr);
+    trace_line(trace_file, line512);
+    fprintf(trace_file, " %lld\n", cycle);
+    fflush(trace_file);
+  }
   uint8_t bytes[LINE_BYTES];
   unpack_line(line512, bytes);
   line* ln = line_get((uint64_t)line_addr);
@@ -2081,6 +2365,7 @@ int rz_ref_rule_errors(int rule) {
   if (rule == 2) return (int)m.kind_errors[KIND_RULE2];
   if (rule == 3) return (int)m.kind_errors[KIND_RULE3];
   if (rule == 4) return (int)m.kind_errors[KIND_USAGE];
+  if (rule == 5) return (int)m.kind_errors[KIND_UNDECIDED];
   return (int)m.kind_errors[KIND_ERR];
 }
 
@@ -2098,8 +2383,11 @@ void rz_ref_report(void) {
          m.synchronized, m.deferred_checks, m.unchecked_bytes, m.truncations, m.mixed_words);
   printf("rz_ref: %ld mixed blocks ordered with their stores (%ld searches), %ld blocks too long or cut to order\n",
          m.blocks_ordered, m.block_searches, m.blocks_untracked);
-  printf("rz_ref: %ld violations (err %ld, rule 1 %ld, rule 2 %ld, rule 3 %ld, usage %ld)\n", m.errors,
-         m.kind_errors[KIND_ERR], m.kind_errors[KIND_RULE1], m.kind_errors[KIND_RULE2], m.kind_errors[KIND_RULE3],
-         m.kind_errors[KIND_USAGE]);
+  printf("rz_ref: block order search: %ld steps in all, at most %ld in one search (limit %d), %.3f s in all, "
+         "at most %.3f s in one, %ld undecided\n",
+         m.block_steps, m.block_steps_max, BLOCK_BUDGET, m.block_seconds, m.block_seconds_max, m.blocks_undecided);
+  printf("rz_ref: %ld violations (err %ld, rule 1 %ld, rule 2 %ld, rule 3 %ld, usage %ld, undecided %ld)\n",
+         m.errors, m.kind_errors[KIND_ERR], m.kind_errors[KIND_RULE1], m.kind_errors[KIND_RULE2],
+         m.kind_errors[KIND_RULE3], m.kind_errors[KIND_USAGE], m.kind_errors[KIND_UNDECIDED]);
   fflush(stdout);
 }

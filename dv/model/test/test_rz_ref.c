@@ -679,12 +679,14 @@ static void mixed_store_before_atomic_skipped(void) {
 #define GEN_LINES 4
 #define GEN_BASE 0x40000ULL
 #define GEN_THREADS 8
+#define GEN_MAX_THREADS 32
 #define GEN_PER_THREAD 3
 
 static int gen_print_limit;
 static int gen_first_seed = 1;
 static int gen_seeds = 40;
 static int gen_steps = 6000;
+static int gen_threads = GEN_THREADS;
 
 typedef struct gen_request {
   int used, performed, after_corrupt;
@@ -706,11 +708,11 @@ typedef struct gen_cache {
 static struct {
   uint64_t state;
   int cached, skip_invalidate, mixed;
-  gen_cache caches[GEN_THREADS / 2];
+  gen_cache caches[GEN_MAX_THREADS / 2];
   uint8_t memory[GEN_LINES][64];
-  gen_request slots[GEN_THREADS * GEN_PER_THREAD];
-  int outstanding[GEN_THREADS];
-  int acquire_outstanding[GEN_THREADS];
+  gen_request slots[GEN_MAX_THREADS * GEN_PER_THREAD];
+  int outstanding[GEN_MAX_THREADS];
+  int acquire_outstanding[GEN_MAX_THREADS];
   int tag_busy[16][256];
   int corrupt_load_at, corrupt_atomic_at, drop_response_at;
   int lose_atomic_at, stale_atomic_at, block_atomics, block_corrupted;
@@ -810,7 +812,7 @@ static void gen_cached_read(gen_cache* cache, int index, uint8_t* out) {
 }
 
 static void gen_background(void) {
-  gen_cache* cache = &gen.caches[gen_random() % (GEN_THREADS / 2)];
+  gen_cache* cache = &gen.caches[gen_random() % (gen_threads / 2)];
   int index = (int)(gen_random() % GEN_LINES);
   if (gen.skip_invalidate || gen_random() % 2)
     gen_drain(cache, index);
@@ -920,7 +922,7 @@ static void gen_answer(gen_request* r) {
 static void gen_issue(int thread) {
   if (gen.acquire_outstanding[thread] || gen.outstanding[thread] >= GEN_PER_THREAD) return;
   gen_request* r = NULL;
-  for (int i = 0; i < GEN_THREADS * GEN_PER_THREAD && !r; i++)
+  for (int i = 0; i < gen_threads * GEN_PER_THREAD && !r; i++)
     if (!gen.slots[i].used) r = &gen.slots[i];
   if (!r) return;
 
@@ -983,7 +985,7 @@ static void gen_issue(int thread) {
 }
 
 static void gen_run(uint64_t seed, int steps) {
-  rz_ref_init(4, 2);
+  rz_ref_init(gen_threads / 2, 2);
   rz_ref_set_print_limit(gen_print_limit);
   memset(&gen.memory, 0, sizeof(gen.memory));
   memset(gen.slots, 0, sizeof(gen.slots));
@@ -999,12 +1001,12 @@ static void gen_run(uint64_t seed, int steps) {
   memset(gen.block_before, 0, sizeof(gen.block_before));
 
   for (int step = 0; step < steps; step++) {
-    int slot = (int)(gen_random() % (GEN_THREADS * GEN_PER_THREAD));
+    int slot = (int)(gen_random() % (gen_threads * GEN_PER_THREAD));
     gen_request* r = &gen.slots[slot];
     if (gen.cached && gen_random() % 4 == 0) gen_background();
     switch (gen_random() % 3) {
       case 0:
-        gen_issue((int)(gen_random() % GEN_THREADS));
+        gen_issue((int)(gen_random() % gen_threads));
         break;
       case 1:
         if (r->used && !r->performed) gen_perform(r);
@@ -1014,11 +1016,11 @@ static void gen_run(uint64_t seed, int steps) {
         break;
     }
   }
-  for (int i = 0; i < GEN_THREADS * GEN_PER_THREAD; i++)
+  for (int i = 0; i < gen_threads * GEN_PER_THREAD; i++)
     if (gen.slots[i].used && !gen.slots[i].performed) gen_perform(&gen.slots[i]);
-  for (int i = 0; i < GEN_THREADS * GEN_PER_THREAD; i++)
+  for (int i = 0; i < gen_threads * GEN_PER_THREAD; i++)
     if (gen.slots[i].used) gen_answer(&gen.slots[i]);
-  for (int cu = 0; cu < GEN_THREADS / 2; cu++) gen_drain_all(&gen.caches[cu]);
+  for (int cu = 0; cu < gen_threads / 2; cu++) gen_drain_all(&gen.caches[cu]);
 
   returned += rz_ref_final(++now);
   for (int index = 0; index < GEN_LINES; index++) {
@@ -1105,8 +1107,9 @@ static void generated_mixed_histories(void) {
 // at or after the given count on the mixed line where it changes something,
 // and a run counts once an atomic issued after the mutated one's response
 // has read the bytes with no store landing on them in between.
-static void generated_mixed_mutation(int lose) {
+static void generated_mixed_mutation(int lose, int threads, int steps) {
   int caught = 0, runs = 0;
+  gen_threads = threads;
   for (uint64_t seed = 1; seed <= 8; seed++) {
     gen_mixed_clear();
     gen.cached = seed % 2;
@@ -1115,22 +1118,46 @@ static void generated_mixed_mutation(int lose) {
     else
       gen.stale_atomic_at = 40 + (int)seed * 7;
     returned = 0;
-    gen_run(seed, 3000);
+    gen_run(seed, steps);
     if (!gen.corrupt_seen) continue;
     runs++;
-    if (rz_ref_rule_errors(2) > 0)
+    if (rz_ref_rule_errors(2) > 0 && !rz_ref_rule_errors(5))
       caught++;
     else
-      printf("  seed %llu: %s atomic not caught\n", (unsigned long long)seed, lose ? "lost" : "stale");
+      printf("  seed %llu: %s atomic not caught%s\n", (unsigned long long)seed, lose ? "lost" : "stale",
+             rz_ref_rule_errors(5) ? " (search undecided)" : "");
   }
   gen.cached = 0;
   gen.mixed = 0;
+  gen_threads = GEN_THREADS;
   expect(runs > 0 && caught == runs, "not every mutated history was caught");
 }
 
-static void generated_mixed_lost_atomic(void) { generated_mixed_mutation(1); }
+static void generated_mixed_lost_atomic(void) { generated_mixed_mutation(1, GEN_THREADS, 3000); }
 
-static void generated_mixed_stale_atomic(void) { generated_mixed_mutation(0); }
+static void generated_mixed_stale_atomic(void) { generated_mixed_mutation(0, GEN_THREADS, 3000); }
+
+// Sixteen threads on eight CUs keep many atomics and buffered stores on the
+// block at once. The search of the previous model ran out of steps on seeds
+// 6 and 7 here without caches.
+static void generated_mixed_busy_histories(void) {
+  gen_mixed_clear();
+  gen_threads = 16;
+  for (int cached = 0; cached < 2 && !rz_ref_errors(); cached++) {
+    gen.cached = cached;
+    for (uint64_t seed = 1; seed <= 12 && !rz_ref_errors(); seed++) {
+      gen_run(seed, gen_steps);
+      if (rz_ref_errors()) printf("  seed %llu%s\n", (unsigned long long)seed, cached ? " cached" : "");
+    }
+  }
+  gen.cached = 0;
+  gen.mixed = 0;
+  gen_threads = GEN_THREADS;
+}
+
+// A lost write must still be proved, which means the search has to run out
+// of orders rather than out of steps
+static void generated_mixed_busy_lost_atomic(void) { generated_mixed_mutation(1, 16, 3000); }
 
 // ---------------------------------------------------------------------------
 // Runner
@@ -1203,6 +1230,8 @@ static const struct {
     {"generated_mixed_histories", generated_mixed_histories, MUST_PASS},
     {"generated_mixed_lost_atomic", generated_mixed_lost_atomic, FLAG_RULE2},
     {"generated_mixed_stale_atomic", generated_mixed_stale_atomic, FLAG_RULE2},
+    {"generated_mixed_busy_histories", generated_mixed_busy_histories, MUST_PASS},
+    {"generated_mixed_busy_lost_atomic", generated_mixed_busy_lost_atomic, FLAG_RULE2},
 };
 
 int main(int argc, char** argv) {
@@ -1217,6 +1246,8 @@ int main(int argc, char** argv) {
       gen_first_seed = atoi(argv[++i]);
     else if (strcmp(argv[i], "-steps") == 0 && i + 1 < argc)
       gen_steps = atoi(argv[++i]);
+    else if (strcmp(argv[i], "-threads") == 0 && i + 1 < argc)
+      gen_threads = atoi(argv[++i]);
     else
       only = argv[i];
   }
