@@ -44,7 +44,7 @@ enum { KIND_ERR, KIND_RULE1, KIND_RULE2, KIND_RULE3, KIND_USAGE, KIND_UNDECIDED,
 #define BLOCK_CAP 2048
 #define BLOCK_FIRST_SEARCH 32
 #define BLOCK_BUDGET 1000000
-#define BLOCK_FIRST_SLICE 4096
+#define BLOCK_FIRST_SLICE 1024
 
 // ---------------------------------------------------------------------------
 // Vector clocks
@@ -1159,12 +1159,16 @@ static int order_step(order_search* s, int depth) {
   // The first strategy tries stores by their deadline, the earliest
   // response among the atomics they must precede, since a store can sit in
   // its CU's buffer for a long time. The second tries them in the order of
-  // their requests.
+  // their requests, and the others in an order drawn from the strategy
+  // number, so every run is repeatable.
   num_ready = 0;
   for (int i = s->first_free; i < end; i++) {
     request* x = s->items[i];
     if (s->used[i] || s->pending_before[i] || x->op == OP_ATOMIC) continue;
-    uint64_t rank = ((uint64_t)!enables_atomic(s, i, end) << 32) | (s->strategy ? x->id : s->deadline[i]);
+    uint64_t key = s->strategy == 0 ? s->deadline[i]
+                   : s->strategy == 1 ? x->id
+                                      : (uint32_t)hash_key(((uint64_t)s->strategy << 32) ^ x->id);
+    uint64_t rank = ((uint64_t)!enables_atomic(s, i, end) << 32) | key;
     int k = num_ready++;
     while (k > 0 && s->rank[s->ready[depth][k - 1]] > rank) {
       s->ready[depth][k] = s->ready[depth][k - 1];
@@ -1179,6 +1183,16 @@ static int order_step(order_search* s, int depth) {
   }
   dead_insert(s, key);
   return 0;
+}
+
+// 1, 1, 2, 1, 1, 2, 4, 1, 1, 2, ...
+static long luby(long i) {
+  for (;;) {
+    long k = 1;
+    while ((1L << k) - 1 < i) k++;
+    if ((1L << k) - 1 == i) return 1L << (k - 1);
+    i -= (1L << (k - 1)) - 1;
+  }
 }
 
 static void report_block(order_search* s, long long cycle) {
@@ -1349,16 +1363,18 @@ static int block_search(block* b, long long cycle) {
     for (int k = 0; k < 8; k++)
       if (((s.reads[i] >> k) & 1) && !s.writers[i * 8 + k]) pin_add(&s, k, s.need[i * 8 + k], &conflict);
 
-  // Heuristics that fit one history can go badly wrong on another, so the
-  // two strategies take turns with growing slices of the step limit. Dead
-  // ends are only recorded once fully explored, so the table carries over.
-  // A slice that ends without running out of steps has decided.
+  // One wrong store placed early can cost more steps than the limit, and
+  // which store order avoids it differs from history to history. So the
+  // search restarts with a new strategy after slices of the step limit that
+  // follow the Luby sequence. Dead ends are only recorded once fully
+  // explored, so the table carries over. A slice that ends without running
+  // out of steps has decided.
   int found = 0;
   long steps = 0;
   for (int round = 0; !conflict && !found && steps < BLOCK_BUDGET; round++) {
-    long slice = (long)BLOCK_FIRST_SLICE << (round / 2);
+    long slice = (long)BLOCK_FIRST_SLICE * luby(round + 1);
     if (slice > BLOCK_BUDGET - steps) slice = BLOCK_BUDGET - steps;
-    s.strategy = round % 2;
+    s.strategy = round;
     s.budget = slice;
     found = order_step(&s, 0);
     steps += slice - (s.budget < 0 ? 0 : s.budget);
