@@ -930,6 +930,14 @@ typedef struct order_search {
 
   uint32_t* deadline;
   uint64_t* rank;
+
+  // before[] holds, for each event, the events that must come before it,
+  // and unplaced_writers[] for each byte the unplaced events that write it
+  int row;
+  uint64_t* before;
+  uint64_t* unplaced_writers;
+  uint8_t* effect;
+  uint8_t* effect_mask;
   int strategy, undecided;
 } order_search;
 
@@ -1019,11 +1027,23 @@ static void dead_insert(order_search* s, dead_key key) {
   s->dead_count++;
 }
 
-static void pin_add(order_search* s, int k, uint8_t value, int* conflict) {
+// A new pin also fails when an unplaced event that must come before the
+// atomic writes another value to the byte
+static void pin_add(order_search* s, int pair, int* conflict) {
+  int i = pair / 8, k = pair % 8;
+  uint8_t value = s->need[pair];
   if (s->pin_count[k] && s->pin_value[k] != value) *conflict = 1;
   if (s->state[k] != value) *conflict = 1;
   if (!s->pin_count[k]) s->pin_value[k] = value;
   s->pin_count[k]++;
+
+  const uint64_t* before = &s->before[(size_t)i * s->row];
+  const uint64_t* writers = &s->unplaced_writers[(size_t)k * s->row];
+  for (int w = 0; w < s->row && !*conflict; w++)
+    for (uint64_t bits = before[w] & writers[w]; bits && !*conflict; bits &= bits - 1) {
+      int p = w * 64 + __builtin_ctzll(bits);
+      *conflict = s->effect[p * 8 + k] != value;
+    }
 }
 
 // Returns whether the placement breaks a pin, in which case the caller
@@ -1044,9 +1064,11 @@ static int place(order_search* s, int i, uint8_t* saved) {
       if (s->pin_count[k] && s->pin_value[k] != bytes[k]) conflict = 1;
     }
 
+  for (int k = 0; k < 8; k++)
+    if ((mask >> k) & 1) s->unplaced_writers[(size_t)k * s->row + i / 64] &= ~(1ULL << (i % 64));
   for (int n = 0; n < s->num_supplies[i]; n++) {
     int pair = s->supplies[i][n];
-    if (--s->writers[pair] == 0 && !s->used[pair / 8]) pin_add(s, pair % 8, s->need[pair], &conflict);
+    if (--s->writers[pair] == 0 && !s->used[pair / 8]) pin_add(s, pair, &conflict);
   }
 
   s->used[i] = 1;
@@ -1066,6 +1088,8 @@ static void unplace(order_search* s, int i, const uint8_t* saved) {
     int pair = s->supplies[i][n];
     if (s->writers[pair]++ == 0 && !s->used[pair / 8]) s->pin_count[pair % 8]--;
   }
+  for (int k = 0; k < 8; k++)
+    if ((s->effect_mask[i] >> k) & 1) s->unplaced_writers[(size_t)k * s->row + i / 64] |= 1ULL << (i % 64);
   memcpy(s->state, saved, 8);
   for (int k = 0; k < 8; k++)
     if (((s->reads[i] >> k) & 1) && !s->writers[i * 8 + k]) {
@@ -1295,8 +1319,8 @@ static int block_search(block* b, long long cycle) {
   s.writers = xcalloc((size_t)n * 8 + 1, sizeof(int));
   s.supplies = xcalloc((size_t)n + 1, sizeof(int*));
   s.num_supplies = xcalloc((size_t)n + 1, sizeof(int));
-  uint8_t* effect = xcalloc((size_t)n * 8 + 1, 1);
-  uint8_t* effect_mask = xcalloc((size_t)n + 1, 1);
+  uint8_t* effect = s.effect = xcalloc((size_t)n * 8 + 1, 1);
+  uint8_t* effect_mask = s.effect_mask = xcalloc((size_t)n + 1, 1);
   for (int j = 0; j < n; j++) effect_mask[j] = (uint8_t)event_effect(&s, s.items[j], &effect[j * 8]);
   for (int i = 0; i < n; i++) {
     s.reads[i] = (uint8_t)read_mask(s.items[i]);
@@ -1309,9 +1333,13 @@ static int block_search(block* b, long long cycle) {
   // the right value is no use to atomic i when it must come after i, or
   // when it must come before another write of the byte that in turn must
   // come before i.
-  int row = (n + 63) / 64;
+  int row = s.row = (n + 63) / 64;
   uint64_t* reach = xcalloc((size_t)n * (size_t)row + 1, sizeof(uint64_t));
-  uint64_t* before = xcalloc((size_t)n * (size_t)row + 1, sizeof(uint64_t));
+  uint64_t* before = s.before = xcalloc((size_t)n * (size_t)row + 1, sizeof(uint64_t));
+  s.unplaced_writers = xcalloc((size_t)8 * (size_t)row + 1, sizeof(uint64_t));
+  for (int j = 0; j < n; j++)
+    for (int k = 0; k < 8; k++)
+      if ((effect_mask[j] >> k) & 1) s.unplaced_writers[(size_t)k * row + j / 64] |= 1ULL << (j % 64);
   uint64_t* overwrite = xcalloc((size_t)row + 1, sizeof(uint64_t));
   for (int changed = 1; changed;) {
     changed = 0;
@@ -1354,14 +1382,11 @@ static int block_search(block* b, long long cycle) {
     }
   free(capacity);
   free(reach);
-  free(before);
   free(overwrite);
-  free(effect);
-  free(effect_mask);
   int conflict = 0;
   for (int i = 0; i < n; i++)
     for (int k = 0; k < 8; k++)
-      if (((s.reads[i] >> k) & 1) && !s.writers[i * 8 + k]) pin_add(&s, k, s.need[i * 8 + k], &conflict);
+      if (((s.reads[i] >> k) & 1) && !s.writers[i * 8 + k]) pin_add(&s, i * 8 + k, &conflict);
 
   // One wrong store placed early can cost more steps than the limit, and
   // which store order avoids it differs from history to history. So the
@@ -1415,6 +1440,10 @@ static int block_search(block* b, long long cycle) {
   free(s.reads);
   free(s.deadline);
   free(s.rank);
+  free(s.before);
+  free(s.unplaced_writers);
+  free(s.effect);
+  free(s.effect_mask);
   free(s.writers);
   return !found;
 }
