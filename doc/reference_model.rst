@@ -148,12 +148,40 @@ below allows that value, since nothing synchronizes the two CUs, but the
 the model reports a lost or reordered atomic under rule 2.
 
 The search runs when no atomic on the block is in flight and its history has
-doubled since the previous search, and once more in ``rz_ref_final``. It
-places an atomic that leaves the bytes unchanged at once, tries the other
-atomics in the order of their responses, then stores that let a waiting
-atomic read its value, then the remaining stores, and it remembers dead ends
-by the set of placed events and the bytes. A block that has no order is reported once, with the
-end of the longest order found and the atomics that cannot follow it.
+doubled since the previous search, and once more in ``rz_ref_final``. It is
+a depth-first search over the next event to place. An atomic that leaves the
+bytes unchanged is placed at once. Otherwise the search tries the atomics
+that can read the current bytes, in the order of their responses, then the
+stores that let a waiting atomic read its value, then the other stores.
+
+Three things keep the search short.
+
+* Dead ends are remembered by the set of placed events and the eight bytes,
+  in a table that grows as needed, so no point of the search is explored
+  twice.
+* A byte that an atomic read is pinned once no unplaced event can still
+  write that value there. A writer does not count when it must come after
+  the atomic, or when it must come before another write of the byte that
+  must itself come before the atomic. A pinned byte may not change until
+  its atomic is placed, so a wrong choice fails at once instead of many
+  events later. For example, if cu2's ``XCHG`` read 0x5e in byte 4 and the
+  only store that wrote 0x5e there is placed, then any event that writes
+  byte 4 before the ``XCHG`` ends that branch. The pin fails as soon as it
+  is set if an unplaced event that must come before the ``XCHG`` writes
+  another value to byte 4.
+* The search restarts with a new order of the stores after slices of the
+  step limit that follow the Luby sequence (1, 1, 2, 1, 1, 2, 4, ... times
+  1,024 steps). The first order is by deadline (the earliest response among
+  the atomics the store must precede), the second by request, and the
+  others are drawn from the restart number, so a run is repeatable. A store
+  can sit in its CU's WCB for hundreds of cycles, and one store placed too
+  early can cost more steps than the limit, so no one order suits every
+  history. The dead ends found before a restart are kept.
+
+A slice that ends before its steps run out has decided, either with an order
+or with the proof that none exists. A block that has no order is reported
+once as a rule 2 violation, with the end of the longest order found and the
+atomics that cannot follow it.
 
 The atomics of a mixed word are also judged byte by byte like loads, and
 they do not synchronize. Their acquire and release edges are dropped, which
@@ -216,7 +244,8 @@ Testbench use
    * - ``rz_ref_word_value(addr, size64, value)``
      - last value of an atomic word, returns 0 when it is not known
    * - ``rz_ref_errors()``, ``rz_ref_rule_errors(kind)``
-     - violation counts (kind 0 err, 1 to 3 the rules, 4 testbench use)
+     - violation counts (kind 0 err, 1 to 3 the rules, 4 testbench use, 5
+       order searches that ran out of steps)
    * - ``rz_ref_report()``, ``rz_ref_set_print_limit(n)``
      - summary lines, and how many violations are printed in full
 
@@ -235,12 +264,12 @@ that grows past 64 writes is cut to 32, and the values cut off are accepted
 from then on for that byte. The report counts these cuts and the bytes accepted unchecked.
 
 A chain keeps at most 1,024 entries, and its search for an order stops after
-two million steps, which is reported as a lost update. The search of a
-mixed block stops after one million steps and is reported the same way,
-with "within the search limit" in the message. Many racing stores with
-partial masks can make it run out on legal histories, so such a report
-needs a closer look before it is taken as a design fault. A block keeps at
-most 2,048 events.
+two million steps. The search of a mixed block stops after one million steps
+in all. A search that stops there is reported as undecided (kind 5). It
+counts as a violation, so the test fails, but it says nothing about the
+design until the history has been decided some other way. The report line
+``block order search`` gives the steps and time of the block searches and
+the number left undecided. A block keeps at most 2,048 events.
 Past that, and when a byte history of the block was cut before its first
 atomic, the block is left unordered, and the report counts such mixed
 blocks. ``rz_ref_word_value`` and ``rz_ref_check_line`` do not give or check
@@ -255,4 +284,16 @@ plain stores on the same 16 bytes, and two mutations of it must be caught in
 every run: an atomic whose write is lost, and an atomic performed on the
 bytes as they were before the previous atomic. A run counts once an atomic
 issued after the mutated one was answered has read the bytes with no store
-landing on them first.
+landing on them first. A caught mutation must be a rule 2 violation, not an
+undecided search. The busy variant runs sixteen threads on eight CUs
+(``generated_mixed_busy_histories``), where an earlier version of the search
+ran out of steps on seeds 6 and 7 without caches, and the lost-atomic
+mutation must be caught there too.
+
+Setting ``RZ_REF_TRACE`` to a file name makes the model write every call it
+gets to that file, one line each. ``make model-replay`` builds
+``build/model_c/replay_rz_ref``, which replays such a trace without the
+simulator and prints the same report, which helps when a search needs a
+closer look. ``make model-mixed-sweep`` runs ``sys_mixed_words`` at 4x2 for
+seeds 1 to 10 (``REFMODEL_SWEEP_SEEDS``) and prints the search line of each
+run.

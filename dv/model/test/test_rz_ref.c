@@ -1138,7 +1138,7 @@ static void generated_mixed_lost_atomic(void) { generated_mixed_mutation(1, GEN_
 static void generated_mixed_stale_atomic(void) { generated_mixed_mutation(0, GEN_THREADS, 3000); }
 
 // Sixteen threads on eight CUs keep many atomics and buffered stores on the
-// block at once. The search of the previous model ran out of steps on seeds
+// block at once. An earlier version of the search ran out of steps on seeds
 // 6 and 7 here without caches.
 static void generated_mixed_busy_histories(void) {
   gen_mixed_clear();

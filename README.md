@@ -73,7 +73,8 @@ control block, all on one clock.
 Each figure names the make target and test that printed it. The simulation
 figures come from one CI run of this tree. The two model figures come from an
 earlier run of `make model`, which is not part of CI and whose models have
-not changed since.
+not changed since. The reference model's search figure comes from a run of
+`make model-mixed-sweep`, which is not part of CI either.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -95,6 +96,7 @@ not changed since.
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
 | Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
+| Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 32,342 steps (0.10 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
 | `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 15 minutes (897 s) | `bash .ci/run` |
 
 ## Using it
@@ -204,9 +206,6 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   change this, so the cause lies elsewhere and is not known yet. The list runs
   this test at 4x2, where it takes about 60 cycles with 63 to 64 reads
   outstanding.
-- `sys_mixed_words_s2` (4x2) is listed as known. The reference model's search
-  for an order of the atomics of a mixed word runs out of steps, so it is not
-  decided whether the design or the search is at fault.
 - `dr5_inval_promotion` passes, but it still passed with the detector cleared
   at the start or the end of a maintenance walk (tried on copies), so it does
   not yet show that invalidate-all leaves the detector alone.
