@@ -889,8 +889,12 @@ static block* block_get(uint64_t addr) {
 // be dead ends are remembered by the set of placed events and the value, so
 // no two paths that reach the same point are followed twice. And every byte
 // an atomic reads is pinned once no unplaced event can still write the value
-// it returned there: from then on the byte may not change before that atomic,
-// so a wrong choice is given up at once rather than many steps later.
+// it returned there. From then on the byte may not change before that
+// atomic, so a wrong choice is given up at once rather than many steps later.
+//
+// The set of placed events is keyed by a 64-bit hash. Two sets that share a
+// hash and a value would make a live point look dead, which can only turn a
+// pass into a reported failure, never the other way.
 
 typedef struct dead_key {
   uint64_t placed;
