@@ -206,6 +206,14 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   change this, so the cause lies elsewhere and is not known yet. The list runs
   this test at 4x2, where it takes about 60 cycles with 63 to 64 reads
   outstanding.
+- The reference model's order search of mixed blocks decided every block of
+  `sys_mixed_words` at 4x2 with `+waves=8 +ops=80` for seeds 1 to 60 (at
+  most 97,056 steps in one search, `make model-mixed-sweep`). With twice the
+  wavefronts (`+waves=16 +ops=60`, seeds 1 to 10) it ran out of its
+  1,000,000 steps on seeds 1 and 9, and the other eight took up to 691,981
+  steps. The undecided block of seed 1 does have an order, found with an SMT
+  solver (z3) by hand and checked by replaying it, so the search and not the
+  design is at fault there. No listed test runs with 16 wavefronts.
 - `dr5_inval_promotion` passes, but it still passed with the detector cleared
   at the start or the end of a maintenance walk (tried on copies), so it does
   not yet show that invalidate-all leaves the detector alone.
