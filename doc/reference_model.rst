@@ -179,7 +179,9 @@ Three things keep the search short.
   history. The dead ends found before a restart are kept.
 
 A slice that ends before its steps run out has decided, either with an order
-or with the proof that none exists. A block that has no order is reported
+or with the proof that none exists. An order that is found is replayed from
+the starting bytes before it is trusted, and one that does not hold is
+reported as undecided, because it would be a fault of the model. A block that has no order is reported
 once as a rule 2 violation, with the end of the longest order found and the
 atomics that cannot follow it.
 

@@ -1213,6 +1213,31 @@ static int order_step(order_search* s, int depth) {
   return 0;
 }
 
+// The order found is replayed from the start before it is trusted, since
+// the pins and the dead-end table only ever cut branches and a fault in
+// them must not pass a history
+static int order_holds(order_search* s) {
+  int* position = xcalloc((size_t)s->count + 1, sizeof(int));
+  int holds = 1;
+  for (int d = 0; d < s->count; d++) position[s->order[d]] = d + 1;
+  for (int i = 0; i < s->count; i++) {
+    holds &= position[i] > 0;
+    for (int k = 0; k < s->num_after[i] && holds; k++) holds = position[i] < position[s->after[i][k]];
+  }
+  memcpy(s->state, s->b->start, 8);
+  for (int d = 0; d < s->count && holds; d++) {
+    request* x = s->items[s->order[d]];
+    uint8_t bytes[8];
+    holds = reads_state(s, x);
+    int mask = event_effect(s, x, bytes);
+    for (int k = 0; k < 8; k++)
+      if ((mask >> k) & 1) s->state[k] = bytes[k];
+  }
+  memcpy(s->state, s->b->start, 8);
+  free(position);
+  return holds;
+}
+
 // 1, 1, 2, 1, 1, 2, 4, 1, 1, 2, ...
 static long luby(long i) {
   for (;;) {
@@ -1417,7 +1442,13 @@ static int block_search(block* b, long long cycle) {
   if (steps > m.block_steps_max) m.block_steps_max = steps;
   if (seconds > m.block_seconds_max) m.block_seconds_max = seconds;
   if (s.undecided) m.blocks_undecided++;
-  if (found) {
+  if (found && !order_holds(&s)) {
+    found = 0;
+    m.blocks_undecided++;
+    violation(KIND_UNDECIDED, cycle, "the order found for block 0x%010llx does not hold when replayed (a fault of the model)",
+              (unsigned long long)b->addr);
+    b->failed = 1;
+  } else if (found) {
     if (!b->ordered) m.blocks_ordered++;
     b->ordered = 1;
   } else {
