@@ -173,7 +173,9 @@ Three things keep the search short.
   step limit that follow the Luby sequence (1, 1, 2, 1, 1, 2, 4, ... times
   1,024 steps). The first order is by deadline (the earliest response among
   the atomics the store must precede), the second by request, and the
-  others are drawn from the restart number, so a run is repeatable. A store
+  others are drawn from the restart number, so a run is repeatable. Every
+  second drawn order also drops the preference for stores that let a
+  waiting atomic read its value. A store
   can sit in its CU's WCB for hundreds of cycles, and one store placed too
   early can cost more steps than the limit, so no one order suits every
   history. The dead ends found before a restart are kept.

@@ -1188,7 +1188,8 @@ static int order_step(order_search* s, int depth) {
   // response among the atomics they must precede, since a store can sit in
   // its CU's buffer for a long time. The second tries them in the order of
   // their requests, and the others in an order drawn from the strategy
-  // number, so every run is repeatable.
+  // number, so every run is repeatable. Stores that let a waiting atomic go
+  // come first, except in every second drawn order.
   num_ready = 0;
   for (int i = s->first_free; i < end; i++) {
     request* x = s->items[i];
@@ -1196,7 +1197,8 @@ static int order_step(order_search* s, int depth) {
     uint64_t key = s->strategy == 0 ? s->deadline[i]
                    : s->strategy == 1 ? x->id
                                       : (uint32_t)hash_key(((uint64_t)s->strategy << 32) ^ x->id);
-    uint64_t rank = ((uint64_t)!enables_atomic(s, i, end) << 32) | key;
+    int enabling_first = s->strategy < 2 || !(s->strategy & 1);
+    uint64_t rank = enabling_first ? ((uint64_t)!enables_atomic(s, i, end) << 32) | key : key;
     int k = num_ready++;
     while (k > 0 && s->rank[s->ready[depth][k - 1]] > rank) {
       s->ready[depth][k] = s->ready[depth][k - 1];
