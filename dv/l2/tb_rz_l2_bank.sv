@@ -1824,6 +1824,65 @@ module tb_rz_l2_bank;
     read_back("walk_starve");
   endtask
 
+  // Read misses of new lines into one set from twelve CUs, two waiting per
+  // CU, so every way of the set holds an MSHR and a miss takes each way the
+  // moment its fill is done
+  task automatic reuse_stream(int unsigned set, int unsigned tag_base);
+    int unsigned tag;
+    tag = tag_base;
+    while (stream_on) begin
+      for (int unsigned cu = 0; cu < 12; cu++) begin
+        if (pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) begin
+          read(cu, make_line(tag, set));
+          tag++;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // A fence walk reaches a set whose sixteen ways all wait on fills of 700
+  // to 900 cycles while more misses wait for each way that frees. If the
+  // walk did not hold the ways it has not visited, a second fill would take
+  // a way before the visit and the wait would pass the bound.
+  task automatic test_walk_way_reuse();
+    int unsigned set;
+    int unsigned key;
+    longint unsigned start;
+    lat_min = 700;
+    lat_max = 900;
+    b_lat_max = 40;
+    set = 33;
+    measure_way_wait = 1'b1;
+    for (int unsigned n = 0; n < 3; n++) begin
+      stream_on = 1'b1;
+      fork
+        reuse_stream(set, 3000 + 1000 * n);
+      join_none
+      repeat (2500) @(posedge clk);
+      fence_sys(12 + n, (n == 1) ? RZ_ORD_ACQ_REL : RZ_ORD_RELEASE);
+      key = last_key(12 + n);
+      start = cycle;
+      wait_response(key, "walk_way_reuse fence", 60000);
+      $display("INFO walk_way_reuse: fence %0d answered after %0d cycles, worst wait on one way so far %0d cycles",
+               n, cycle - start, worst_way_wait);
+      stream_on = 1'b0;
+      run_until_idle("walk_way_reuse drain");
+    end
+    measure_way_wait = 1'b0;
+    lat_min = 4;
+    lat_max = 40;
+    $display("INFO walk_way_reuse: worst wait of the walk on one way %0d cycles (bound %0d)",
+             worst_way_wait, WayWaitBound);
+    if (worst_way_wait < lat_min)
+      fail($sformatf("the walk waited at most %0d cycles on a way, so it never met a fill",
+                     worst_way_wait));
+    if (worst_way_wait > WayWaitBound) begin
+      fail($sformatf("walk waited %0d cycles on one way, bound %0d", worst_way_wait, WayWaitBound));
+    end
+    read_back("walk_way_reuse");
+  endtask
+
   // System atomics from eight CUs to one word while the other CUs keep
   // missing to that line and its set, and one CU adds system fences
   task automatic test_sys_starve();
@@ -2415,6 +2474,7 @@ module tb_rz_l2_bank;
       "merge_retire": test_merge_retire();
       "walk_maint": test_walk_maint();
       "plru_reuse": test_plru_reuse();
+      "walk_way_reuse": test_walk_way_reuse();
       default: fail({"unknown test ", test_name});
     endcase
 
