@@ -160,6 +160,7 @@ class rz_tb_tests;
       default: begin
         bit found;
         promo_dispatch(name, found);
+        if (!found) wg_dispatch(name, found);
         if (!found) env.fail_now($sformatf("unknown test %s", name));
       end
     endcase
@@ -844,4 +845,5 @@ class rz_tb_tests;
 
 `include "rz_tb_sys.svh"
 `include "rz_tb_promo.svh"
+`include "rz_tb_wg.svh"
 endclass
