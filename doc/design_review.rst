@@ -58,7 +58,11 @@ Findings of the first review
      - high
      - The detector is never cleared while the block runs.
      - ``dr5_inval_promotion`` (top level): invalidate-all runs while three
-       wg-scope messages pass, released before, during and after the walks
+       wg-scope messages pass, released before, during and after the walks.
+       ``dr5_inval_detector`` (top level): the release lands while the
+       command waits for a slow L1 drain, before any walk starts, and the
+       data stays in Y's WCB. It fails on a copy whose detector is reset
+       while the banks take an invalidate-all
    * - DR6
      - Bank 0's drain of Y has taken its snapshot. Y stores C and releases F2
        at bank 1, whose command merges into the running drain, so bank 1's
@@ -157,9 +161,9 @@ Findings of the first review
        the fill then returns memory data without the dirty bytes.
      - high
      - The walk revisits a way with an active MSHR after its fill and targets.
-     - ``walk_dr17``, ``walk_inval``, ``walk_race`` and ``walk_starve``
-       (bank unit), ``maint_traffic`` (top level, flush and invalidate-all
-       under random traffic)
+     - ``walk_dr17``, ``walk_inval``, ``walk_race``, ``walk_starve`` and
+       ``walk_way_reuse`` (bank unit), ``maint_traffic`` (top level, flush
+       and invalidate-all under random traffic)
    * - DR18
      - Y wg-releases F, X reads F with a relaxed atomic and issues an acquire
        fence, and nothing drains Y.

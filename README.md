@@ -208,20 +208,22 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   for an order of the atomics of a mixed word runs out of steps, so it is not
   decided whether the design or the search is at fault.
 - `dr5_inval_promotion` passes, but it still passed with the detector cleared
-  at the start or the end of a maintenance walk (tried on copies), so it does
-  not yet show that invalidate-all leaves the detector alone.
+  at the start or the end of a maintenance walk (tried on copies).
+  `dr5_inval_detector` fails on a copy whose detector is reset while the
+  banks take an invalidate-all and passes on this design, at 2x1.
 - The random runs with wg scope on shared words (`rand_wg_*`) also passed on
-  the design from before the detector was wired, so they do not show that
-  promotion works. The directed `promo_*` tests do: on that design every one
-  of them fails except `promo_acquire_latency`.
+  the design from before the detector was wired. `wg_mp_random`, which gives
+  every consumer stale payload in its L1, fails there at 2x1 (87 and 167
+  model violations for seeds 21 and 22) and passes on this design.
 - `walk_starve` also passes on the bank from before the walk held its ways
-  (the worst wait there was 846 cycles against the bound of 1,536), so only
-  `sys_starve` separates the two designs.
-- At the top level only the promotion counter is checked (`promo_mp_wcb`
-  expects one count per promoted acquire, `promo_own_acquire` none). The
-  drain-command and eviction counters are checked in the control unit's
-  testbench only, and no test reaches a 32-bit wrap. The detector's `full_row` unit test
-  has not been run against a planted fault.
+  (the worst wait there was 846 cycles against the bound of 1,536).
+  `walk_way_reuse`, with 700 to 900 cycle fills, waited 62,040 cycles on one
+  way there and 861 cycles on this design.
+- The event counters are checked at the top level by `evt_counters` with
+  counts that follow from the detector rules. No test reaches a 32-bit wrap,
+  because the counters cannot be preset and a wrap takes 2^32 events (see the
+  testbench notes). The detector's `full_row` unit test has not been run
+  against a planted fault.
 - Mutants M019, M020, M022 and M028 survive their tests. M020 (the write-retire
   buffer's forward of a pushed line) was killed by `smoke` before the fill
   merge and survives it since, so it needs a new test. Five rows (M003, M006,
