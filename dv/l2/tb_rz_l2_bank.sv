@@ -2361,6 +2361,39 @@ module tb_rz_l2_bank;
     read_back("plru_reuse");
   endtask
 
+  // A read that reaches the data array in the cycle the W stage pushes a
+  // newer copy of its line into the retire buffer. The exec stage forwards
+  // only from lines still in A or W a cycle later, so this read gets the new
+  // data only from the buffer's forward of the push. We step the read from
+  // zero to seven cycles behind a store or an atomic to the same line, so at
+  // least one step meets the push, and we count the steps that did.
+  int unsigned push_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_data.read_i && dut.u_data.push_hits_access) push_reads++;
+  end
+
+  task automatic test_retire_forward();
+    line_t lines[4];
+    line_t line;
+    foreach (lines[i]) begin
+      lines[i] = make_line(1700 + i, 3 + 4 * i);
+      read(i, lines[i]);
+    end
+    run_until_idle("retire_forward warm");
+    for (int unsigned round = 0; round < 64; round++) begin
+      line = lines[round % 4];
+      if (round % 2 == 0) write(0, line, random_mask(), random_data());
+      else atomic(0, line, 8 * ((round / 2) % 8), RZ_AMO_ADD, 1'b1, {$urandom, $urandom});
+      repeat ((round / 8) % 8) @(negedge clk);
+      read(1, line);
+      run_until_idle("retire_forward");
+    end
+    $display("INFO retire_forward: %0d reads met a push of their line", push_reads);
+    if (push_reads == 0) fail("no read met a push of its line");
+    read_back("retire_forward");
+  endtask
+
   // Main
   string test_name;
 
@@ -2415,6 +2448,7 @@ module tb_rz_l2_bank;
       "merge_retire": test_merge_retire();
       "walk_maint": test_walk_maint();
       "plru_reuse": test_plru_reuse();
+      "retire_forward": test_retire_forward();
       default: fail({"unknown test ", test_name});
     endcase
 
