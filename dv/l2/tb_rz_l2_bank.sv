@@ -931,7 +931,7 @@ module tb_rz_l2_bank;
     if (rst_n) begin
       if (dut.dec_merge) merges++;
       if (dut.d_fill_install && dut.fill_merge) merge_fills++;
-      if (dut.u_data.fill_i && (dut.u_data.access_match != '0)) retire_fills++;
+      if (dut.u_data.fill_i && (dut.u_data.u_retire.access_match != '0)) retire_fills++;
     end
   end
 

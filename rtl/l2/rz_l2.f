@@ -3,6 +3,7 @@ rtl/l2/rz_l2_atomic.sv
 rtl/l2/rz_l2_tags.sv
 rtl/l2/rz_l2_decide.sv
 rtl/l2/rz_l2_data_ram.sv
+rtl/l2/rz_l2_retire.sv
 rtl/l2/rz_l2_data.sv
 rtl/l2/rz_l2_mshr.sv
 rtl/l2/rz_l2_rsp_queue.sv

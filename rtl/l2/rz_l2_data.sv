@@ -1,10 +1,9 @@
 // L2 data array: four sub-banks interleaved by set[1:0], each two 256-bit
-// halves of single-port RAM, and the write-retire buffer. The D stage reads a
-// whole line or writes one fill beat into a half, skipping the dirty bytes of
-// a partial line that the fill completes. Merged lines from the W
-// stage wait in the retire buffer and are written to any sub-bank the D stage
-// leaves idle. Reads of a line that is still in the buffer, or being pushed
-// into it, are served from there.
+// halves of single-port RAM, in front of the write-retire buffer
+// (rz_l2_retire). The D stage reads a whole line or writes one fill beat into
+// a half, skipping the dirty bytes of a partial line that the fill completes.
+// Lines waiting in the retire buffer are written to any sub-bank the D stage
+// leaves idle, and reads of such a line are served from the buffer.
 module rz_l2_data
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -38,26 +37,17 @@ module rz_l2_data
 
   localparam int unsigned RamDepth = (L2Sets / L2SubBanks) * L2Ways;
   localparam int unsigned RamAddrW = L2RowW + L2WayW;
-  localparam int unsigned IndexW = (RetireDepth > 1) ? $clog2(RetireDepth) : 1;
   localparam int unsigned BeatBytes = BeatW / 8;
 
-  // Retire entries
-  logic [RetireDepth-1:0] entry_valid_q;
-  logic [     L2SetW-1:0] entry_set_q      [RetireDepth];
-  logic [     L2WayW-1:0] entry_way_q      [RetireDepth];
-  logic [      LineW-1:0] entry_line_q     [RetireDepth];
-
-  logic                   access;
-  logic [     L2SubW-1:0] access_sub;
-  logic [RetireDepth-1:0] access_match;
-  logic [RetireDepth-1:0] push_match;
-  logic [RetireDepth-1:0] pop_candidate;
-  logic                   pop;
-  logic [     IndexW-1:0] pop_index;
-  logic [     L2SubW-1:0] pop_sub;
-  logic                   push_free_found;
-  logic [     IndexW-1:0] push_free_index;
-  logic                   push_hits_access;
+  logic                 access;
+  logic [   L2SubW-1:0] access_sub;
+  logic                 pop;
+  logic [   L2SetW-1:0] pop_set;
+  logic [   L2WayW-1:0] pop_way;
+  logic [    LineW-1:0] pop_line;
+  logic [   L2SubW-1:0] pop_sub;
+  logic                 forward;
+  logic [    LineW-1:0] forward_line;
 
   // Bytes of the beat that a fill leaves alone
   logic [BeatBytes-1:0] fill_keep;
@@ -66,80 +56,32 @@ module rz_l2_data
 
   assign access = read_i || fill_i;
   assign access_sub = set_i[L2SubW-1:0];
-  assign push_hits_access = push_i && (push_set_i == set_i) && (push_way_i == way_i);
+  assign pop_sub = pop_set[L2SubW-1:0];
 
-  always_comb begin
-    for (int unsigned i = 0; i < RetireDepth; i++) begin
-      access_match[i] = entry_valid_q[i] && (entry_set_q[i] == set_i) && (entry_way_q[i] == way_i);
-      push_match[i] = entry_valid_q[i] && (entry_set_q[i] == push_set_i) &&
-          (entry_way_q[i] == push_way_i);
-      // An entry being coalesced into this cycle stays for a later slot.
-      pop_candidate[i] = entry_valid_q[i] && !(push_i && push_match[i]) &&
-          !(access && (entry_set_q[i][L2SubW-1:0] == access_sub));
-    end
-  end
-
-  // Oldest slot is not tracked. Coalescing keeps one entry per line, so any
-  // order of retirement leaves the array correct.
-  always_comb begin
-    pop = 1'b0;
-    pop_index = '0;
-    for (int i = RetireDepth - 1; i >= 0; i--) begin
-      if (pop_candidate[i]) begin
-        pop = 1'b1;
-        pop_index = IndexW'(i);
-      end
-    end
-  end
-
-  assign pop_sub = entry_set_q[pop_index][L2SubW-1:0];
-
-  always_comb begin
-    push_free_found = 1'b0;
-    push_free_index = '0;
-    for (int i = RetireDepth - 1; i >= 0; i--) begin
-      if (!entry_valid_q[i]) begin
-        push_free_found = 1'b1;
-        push_free_index = IndexW'(i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_valid_q <= '0;
-    end else begin
-      if (pop) entry_valid_q[pop_index] <= 1'b0;
-      if (push_i && (push_match == '0)) entry_valid_q[push_free_index] <= 1'b1;
-    end
-  end
-
-  // Entry payload needs no reset, entry_valid_q guards every use.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < RetireDepth; i++) begin
-      if (push_i && push_match[i]) begin
-        entry_line_q[i] <= push_line_i;
-      end else if (fill_i && access_match[i]) begin
-        for (int unsigned b = 0; b < BeatBytes; b++) begin
-          if (!fill_keep[b]) begin
-            entry_line_q[i][(BeatBytes*32'(fill_half_i)+b)*8+:8] <= fill_data_i[b*8+:8];
-          end
-        end
-      end
-    end
-    if (push_i && (push_match == '0)) begin
-      entry_set_q[push_free_index]  <= push_set_i;
-      entry_way_q[push_free_index]  <= push_way_i;
-      entry_line_q[push_free_index] <= push_line_i;
-    end
-  end
-
-  always_comb begin
-    retire_count_o = '0;
-    for (int unsigned i = 0; i < RetireDepth; i++) begin
-      retire_count_o = retire_count_o + CountW'(entry_valid_q[i]);
-    end
-  end
+  rz_l2_retire #(
+      .RetireDepth(RetireDepth)
+  ) u_retire (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .access_i      (access),
+      .fill_i        (fill_i),
+      .fill_half_i   (fill_half_i),
+      .set_i         (set_i),
+      .way_i         (way_i),
+      .fill_data_i   (fill_data_i),
+      .fill_keep_i   (fill_keep),
+      .forward_o     (forward),
+      .forward_line_o(forward_line),
+      .push_i        (push_i),
+      .push_set_i    (push_set_i),
+      .push_way_i    (push_way_i),
+      .push_line_i   (push_line_i),
+      .pop_o         (pop),
+      .pop_set_o     (pop_set),
+      .pop_way_o     (pop_way),
+      .pop_line_o    (pop_line),
+      .count_o       (retire_count_o)
+  );
 
   // Sub-bank RAMs
   logic [BeatW-1:0] rdata[L2SubBanks][2];
@@ -168,9 +110,9 @@ module rz_l2_data
         end else begin
           req     = pop_here;
           we      = pop_here;
-          addr    = {entry_set_q[pop_index][L2SetW-1:L2SubW], entry_way_q[pop_index]};
+          addr    = {pop_set[L2SetW-1:L2SubW], pop_way};
           byte_en = '1;
-          wdata   = entry_line_q[pop_index][half*BeatW+:BeatW];
+          wdata   = pop_line[half*BeatW+:BeatW];
         end
       end
 
@@ -193,23 +135,6 @@ module rz_l2_data
   logic              forward_q;
   logic [ LineW-1:0] forward_line_q;
   logic [L2SubW-1:0] read_sub_q;
-  logic              forward;
-  logic [ LineW-1:0] forward_line;
-
-  always_comb begin
-    forward = 1'b0;
-    forward_line = push_line_i;
-    if (push_hits_access) begin
-      forward = 1'b1;
-    end else begin
-      for (int unsigned i = 0; i < RetireDepth; i++) begin
-        if (access_match[i]) begin
-          forward = 1'b1;
-          forward_line = entry_line_q[i];
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,13 +155,6 @@ module rz_l2_data
 `ifndef SYNTHESIS
   read_or_fill_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_i && fill_i));
-  push_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_i && (push_match == '0) |-> push_free_found);
-  one_entry_per_line_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(access_match));
-  fill_not_pushed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_i && push_hits_access));
   pop_avoids_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop && access |-> pop_sub != access_sub);
 `endif

@@ -1,0 +1,177 @@
+// Write-retire buffer of the L2 data array. Merged lines from the W stage wait
+// here, one entry per line, and leave through any sub-bank that the D stage
+// leaves idle. A fill beat into a buffered line updates the entry, and an
+// access to a line that is buffered, or pushed in the same cycle, is forwarded
+// from here.
+module rz_l2_retire
+  import rz_pkg::*;
+  import rz_l2_pkg::*;
+#(
+    parameter int unsigned RetireDepth = 8,
+    localparam int unsigned CountW = $clog2(RetireDepth + 1),
+    localparam int unsigned BeatBytes = BeatW / 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // D stage access
+    input logic                 access_i,
+    input logic                 fill_i,
+    input logic                 fill_half_i,
+    input logic [   L2SetW-1:0] set_i,
+    input logic [   L2WayW-1:0] way_i,
+    input logic [    BeatW-1:0] fill_data_i,
+    input logic [BeatBytes-1:0] fill_keep_i,
+
+    // Line for the access
+    output logic             forward_o,
+    output logic [LineW-1:0] forward_line_o,
+
+    // W stage push
+    input logic              push_i,
+    input logic [L2SetW-1:0] push_set_i,
+    input logic [L2WayW-1:0] push_way_i,
+    input logic [ LineW-1:0] push_line_i,
+
+    // Retirement into the array
+    output logic              pop_o,
+    output logic [L2SetW-1:0] pop_set_o,
+    output logic [L2WayW-1:0] pop_way_o,
+    output logic [ LineW-1:0] pop_line_o,
+
+    output logic [CountW-1:0] count_o
+);
+
+  localparam int unsigned IndexW = (RetireDepth > 1) ? $clog2(RetireDepth) : 1;
+
+  // Retire entries
+  logic [RetireDepth-1:0] entry_valid_q;
+  logic [     L2SetW-1:0] entry_set_q      [RetireDepth];
+  logic [     L2WayW-1:0] entry_way_q      [RetireDepth];
+  logic [      LineW-1:0] entry_line_q     [RetireDepth];
+
+  logic [     L2SubW-1:0] access_sub;
+  logic [RetireDepth-1:0] access_match;
+  logic [RetireDepth-1:0] push_match;
+  logic [RetireDepth-1:0] pop_candidate;
+  logic                   pop;
+  logic [     IndexW-1:0] pop_index;
+  logic                   push_free_found;
+  logic [     IndexW-1:0] push_free_index;
+  logic                   push_hits_access;
+
+  assign access_sub = set_i[L2SubW-1:0];
+  assign push_hits_access = push_i && (push_set_i == set_i) && (push_way_i == way_i);
+
+  always_comb begin
+    for (int unsigned i = 0; i < RetireDepth; i++) begin
+      access_match[i] = entry_valid_q[i] && (entry_set_q[i] == set_i) && (entry_way_q[i] == way_i);
+      push_match[i] = entry_valid_q[i] && (entry_set_q[i] == push_set_i) &&
+          (entry_way_q[i] == push_way_i);
+      // An entry being coalesced into this cycle stays for a later slot.
+      pop_candidate[i] = entry_valid_q[i] && !(push_i && push_match[i]) &&
+          !(access_i && (entry_set_q[i][L2SubW-1:0] == access_sub));
+    end
+  end
+
+  // Oldest slot is not tracked. Coalescing keeps one entry per line, so any
+  // order of retirement leaves the array correct.
+  always_comb begin
+    pop = 1'b0;
+    pop_index = '0;
+    for (int i = RetireDepth - 1; i >= 0; i--) begin
+      if (pop_candidate[i]) begin
+        pop = 1'b1;
+        pop_index = IndexW'(i);
+      end
+    end
+  end
+
+  assign pop_o = pop;
+  assign pop_set_o = entry_set_q[pop_index];
+  assign pop_way_o = entry_way_q[pop_index];
+  assign pop_line_o = entry_line_q[pop_index];
+
+  always_comb begin
+    push_free_found = 1'b0;
+    push_free_index = '0;
+    for (int i = RetireDepth - 1; i >= 0; i--) begin
+      if (!entry_valid_q[i]) begin
+        push_free_found = 1'b1;
+        push_free_index = IndexW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+    end else begin
+      if (pop) entry_valid_q[pop_index] <= 1'b0;
+      if (push_i && (push_match == '0)) entry_valid_q[push_free_index] <= 1'b1;
+    end
+  end
+
+  // Entry payload needs no reset, entry_valid_q guards every use.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < RetireDepth; i++) begin
+      if (push_i && push_match[i]) begin
+        entry_line_q[i] <= push_line_i;
+      end else if (fill_i && access_match[i]) begin
+        for (int unsigned b = 0; b < BeatBytes; b++) begin
+          if (!fill_keep_i[b]) begin
+            entry_line_q[i][(BeatBytes*32'(fill_half_i)+b)*8+:8] <= fill_data_i[b*8+:8];
+          end
+        end
+      end
+    end
+    if (push_i && (push_match == '0)) begin
+      entry_set_q[push_free_index]  <= push_set_i;
+      entry_way_q[push_free_index]  <= push_way_i;
+      entry_line_q[push_free_index] <= push_line_i;
+    end
+  end
+
+  always_comb begin
+    count_o = '0;
+    for (int unsigned i = 0; i < RetireDepth; i++) begin
+      count_o = count_o + CountW'(entry_valid_q[i]);
+    end
+  end
+
+  // Forward to the access
+  logic             forward;
+  logic [LineW-1:0] forward_line;
+
+  always_comb begin
+    forward = 1'b0;
+    forward_line = push_line_i;
+    if (push_hits_access) begin
+      forward = 1'b1;
+    end else begin
+      for (int unsigned i = 0; i < RetireDepth; i++) begin
+        if (access_match[i]) begin
+          forward = 1'b1;
+          forward_line = entry_line_q[i];
+        end
+      end
+    end
+  end
+
+  assign forward_o = forward;
+  assign forward_line_o = forward_line;
+
+`ifndef SYNTHESIS
+  push_has_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_i && (push_match == '0) |-> push_free_found);
+  one_entry_per_line_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(access_match));
+  fill_not_pushed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_i && push_hits_access));
+  pop_avoids_access_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop && access_i |-> pop_set_o[L2SubW-1:0] != access_sub);
+`endif
+
+endmodule
