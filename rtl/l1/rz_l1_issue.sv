@@ -104,13 +104,18 @@ module rz_l1_issue
   end
 
   // Credits
-  // The flit in the output register has not reached the crossbar's credit
+  // The picked flit has not reached the crossbar's credit
   // counter yet, so its lane is treated as spent for this cycle. The credit
   // bit shows the count before that flit, and it may be the last credit.
   logic                out_valid_q;
-  xreq_t               out_flit_q;
   logic [BankW-1:0]    out_bank_q;
   rz_lane_e            out_lane_q;
+  logic                out_done_q;
+  logic                out_write_q;
+  logic                out_fence_q;
+  rz_order_e           out_fence_order_q;
+  logic [WcbIdxW-1:0]  out_wcb_q;
+  logic [MissIdxW-1:0] out_miss_q;
   logic [NumBanks-1:0] in_flight;
   logic [NumBanks-1:0] credit_normal;
   logic [NumBanks-1:0] credit_reserved;
@@ -166,95 +171,113 @@ module rz_l1_issue
       .grant_valid_o(winner_valid)
   );
 
-  // Winner's flit
+  // Winner's descriptor
   // A system atomic in a fence step sends a release fence before it is
   // performed and an acquire fence after its response.
-  miss_kind_e         win_kind;
-  logic               win_fence;
-  rz_order_e          win_fence_order;
-  logic               win_write;
-  logic               win_reserved;
-  logic [WcbIdxW-1:0] win_wcb;
-  logic [7:0]         word_mask;
+  logic                win_fence;
+  logic                win_write;
+  logic                win_reserved;
+  logic [WcbIdxW-1:0]  win_wcb;
+  logic [MissIdxW-1:0] win_miss;
+  rz_order_e           win_fence_order;
 
   assign win_reserved = send_done[winner] || send_drain_reserved[winner];
   assign win_write = send_drain_reserved[winner] || send_drain_normal[winner] ||
       (send_normal[winner] && head_write[winner]);
   assign win_wcb = (send_drain_reserved[winner] || send_drain_normal[winner]) ?
       drain_head[winner] : normal_head[winner].wcb_idx;
-  assign word_mask = miss_entry_i[normal_head[winner].miss_idx].size64 ? 8'hff : 8'h0f;
-  assign win_kind = miss_entry_i[normal_head[winner].miss_idx].kind;
-  assign win_fence = miss_bank_fence_i[normal_head[winner].miss_idx];
+  assign win_miss = normal_head[winner].miss_idx;
+  assign win_fence = miss_bank_fence_i[win_miss];
 
   always_comb begin
-    if (win_kind == MISS_FENCE) win_fence_order = miss_entry_i[normal_head[winner].miss_idx].order;
-    else if (miss_entry_i[normal_head[winner].miss_idx].release_fence) win_fence_order = RZ_ORD_RELEASE;
+    if (miss_entry_i[win_miss].kind == MISS_FENCE) win_fence_order = miss_entry_i[win_miss].order;
+    else if (miss_entry_i[win_miss].release_fence) win_fence_order = RZ_ORD_RELEASE;
     else win_fence_order = RZ_ORD_ACQUIRE;
   end
 
-  xreq_t flit;
+  // Pick register
+  // Only the pick is registered. The flit is read from the WCB and the miss
+  // table one cycle later, which keeps the wide data muxes off the arbiter's
+  // path. That read is safe because a picked WCB line is closed and waits
+  // for its ack, and the miss fields read there (kind, address, operands,
+  // order, scope) do not change while the request is on its way. The fence
+  // step and its order can change, so they are taken at the pick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q       <= 1'b0;
+      out_bank_q        <= '0;
+      out_lane_q        <= RZ_LANE_NORMAL;
+      out_done_q        <= 1'b0;
+      out_write_q       <= 1'b0;
+      out_fence_q       <= 1'b0;
+      out_fence_order_q <= RZ_ORD_RELAXED;
+      out_wcb_q         <= '0;
+      out_miss_q        <= '0;
+    end else begin
+      out_valid_q <= winner_valid;
+      if (winner_valid) begin
+        out_bank_q        <= winner;
+        out_lane_q        <= win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+        out_done_q        <= send_done[winner];
+        out_write_q       <= win_write;
+        out_fence_q       <= win_fence;
+        out_fence_order_q <= win_fence_order;
+        out_wcb_q         <= win_wcb;
+        out_miss_q        <= win_miss;
+      end
+    end
+  end
+
+  // Flit
+  logic [7:0] word_mask;
+  xreq_t      flit;
+
+  assign word_mask = miss_entry_i[out_miss_q].size64 ? 8'hff : 8'h0f;
 
   always_comb begin
     flit = '0;
-    if (send_done[winner]) begin
+    if (out_done_q) begin
       flit.kind = RZ_XREQ_DRAIN_DONE;
-    end else if (win_write) begin
+    end else if (out_write_q) begin
       flit.kind = RZ_XREQ_WRITE;
-      flit.id = TxnIdW'(win_wcb);
-      flit.addr = {wcb_line_i[win_wcb], OffsetW'(0)};
-      flit.mask = wcb_mask_i[win_wcb];
-      flit.data = wcb_data_i[win_wcb];
-      flit.drain = wcb_drain_i[win_wcb];
-    end else if (win_fence) begin
+      flit.id = TxnIdW'(out_wcb_q);
+      flit.addr = {wcb_line_i[out_wcb_q], OffsetW'(0)};
+      flit.mask = wcb_mask_i[out_wcb_q];
+      flit.data = wcb_data_i[out_wcb_q];
+      flit.drain = wcb_drain_i[out_wcb_q];
+    end else if (out_fence_q) begin
       flit.kind = RZ_XREQ_FENCE;
-      flit.id = TxnIdW'(normal_head[winner].miss_idx);
-      flit.order = win_fence_order;
-      flit.scope = miss_entry_i[normal_head[winner].miss_idx].scope;
+      flit.id = TxnIdW'(out_miss_q);
+      flit.order = out_fence_order_q;
+      flit.scope = miss_entry_i[out_miss_q].scope;
     end else begin
-      flit.id = TxnIdW'(normal_head[winner].miss_idx);
-      flit.order = miss_entry_i[normal_head[winner].miss_idx].order;
-      flit.scope = miss_entry_i[normal_head[winner].miss_idx].scope;
-      unique case (miss_entry_i[normal_head[winner].miss_idx].kind)
+      flit.id = TxnIdW'(out_miss_q);
+      flit.order = miss_entry_i[out_miss_q].order;
+      flit.scope = miss_entry_i[out_miss_q].scope;
+      unique case (miss_entry_i[out_miss_q].kind)
         MISS_ATOMIC: begin
           flit.kind = RZ_XREQ_ATOMIC;
-          flit.addr = miss_entry_i[normal_head[winner].miss_idx].addr;
-          flit.mask = LineBytes'(word_mask) << miss_entry_i[normal_head[winner].miss_idx].addr[OffsetW-1:0];
-          flit.data[WordW-1:0] = miss_entry_i[normal_head[winner].miss_idx].operand;
-          flit.data[2*WordW-1:WordW] = miss_entry_i[normal_head[winner].miss_idx].compare;
-          flit.amo = miss_entry_i[normal_head[winner].miss_idx].amo;
-          flit.size64 = miss_entry_i[normal_head[winner].miss_idx].size64;
+          flit.addr = miss_entry_i[out_miss_q].addr;
+          flit.mask = LineBytes'(word_mask) << miss_entry_i[out_miss_q].addr[OffsetW-1:0];
+          flit.data[WordW-1:0] = miss_entry_i[out_miss_q].operand;
+          flit.data[2*WordW-1:WordW] = miss_entry_i[out_miss_q].compare;
+          flit.amo = miss_entry_i[out_miss_q].amo;
+          flit.size64 = miss_entry_i[out_miss_q].size64;
         end
         MISS_FENCE: begin
           flit.kind = RZ_XREQ_FENCE;
         end
         default: begin
           flit.kind = RZ_XREQ_READ;
-          flit.addr = {miss_entry_i[normal_head[winner].miss_idx].addr[AddrW-1:OffsetW], OffsetW'(0)};
+          flit.addr = {miss_entry_i[out_miss_q].addr[AddrW-1:OffsetW], OffsetW'(0)};
           flit.mask = '1;
         end
       endcase
     end
   end
 
-  // Output register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_flit_q  <= '0;
-      out_bank_q  <= '0;
-      out_lane_q  <= RZ_LANE_NORMAL;
-    end else begin
-      out_valid_q <= winner_valid;
-      if (winner_valid) begin
-        out_flit_q <= flit;
-        out_bank_q <= winner;
-        out_lane_q <= win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
-      end
-    end
-  end
-
   assign xreq_valid_o = out_valid_q;
-  assign xreq_o = out_flit_q;
+  assign xreq_o = flit;
   assign xreq_bank_o = out_bank_q;
   assign xreq_lane_o = out_lane_q;
 
@@ -264,7 +287,7 @@ module rz_l1_issue
   assign wcb_send_reserved_o = win_reserved;
   assign miss_send_o = winner_valid && send_normal[winner] && !head_write[winner] &&
       !win_fence;
-  assign miss_send_idx_o = normal_head[winner].miss_idx;
+  assign miss_send_idx_o = win_miss;
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
