@@ -35,9 +35,12 @@ The L1 sends at most one request flit (``rz_xreq_t``) per cycle with
 (``xreq_credit_normal_i[bank]`` or ``xreq_credit_reserved_i[bank]``) is set.
 There is no ready, because a flit sent with a credit is always taken. The
 credit bits come straight from flops in the crossbar. The L1 picks a bank
-from them and sends the flit from a register one cycle later, so it counts
-the credit as used at the pick, and a credit bit must stay set until a flit
-takes it. The crossbar fills in the ``cu`` field.
+from them and sends the flit one cycle later, so it counts the credit as used
+at the pick, and a credit bit must stay set until a flit takes it. Only the
+valid, bank, lane and entry indices of the pick are registered. The flit's
+fields are read from the WCB or the miss table through those indices in the
+sending cycle, so ``xreq_o`` is not driven from flops. The crossbar fills in
+the ``cu`` field.
 
 The reserved lane carries only drain lines (``RZ_XREQ_WRITE`` with
 ``drain`` set) and ``RZ_XREQ_DRAIN_DONE``. Every other flit uses the normal
