@@ -96,7 +96,7 @@ not changed since. The reference model's search figure comes from a run of
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
 | Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
-| Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 32,342 steps (0.10 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
+| Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
 | `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 15 minutes (897 s) | `bash .ci/run` |
 
 ## Using it
@@ -206,14 +206,16 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   change this, so the cause lies elsewhere and is not known yet. The list runs
   this test at 4x2, where it takes about 60 cycles with 63 to 64 reads
   outstanding.
-- The reference model's order search of mixed blocks decided every block of
-  `sys_mixed_words` at 4x2 with `+waves=8 +ops=80` for seeds 1 to 60 (at
-  most 97,056 steps in one search, `make model-mixed-sweep`). With twice the
-  wavefronts (`+waves=16 +ops=60`, seeds 1 to 10) it ran out of its
-  1,000,000 steps on seeds 1 and 9, and the other eight took up to 691,981
-  steps. The undecided block of seed 1 does have an order, found with an SMT
-  solver (z3) by hand and checked by replaying it, so the search and not the
-  design is at fault there. No listed test runs with 16 wavefronts.
+- The reference model's order search of mixed blocks has no bound below its
+  step limit. It decided every block of `sys_mixed_words` at 4x2 with
+  `+waves=8 +ops=80` for seeds 1 to 60, taking at most 140,062 steps in one
+  search (seed 30). With twice the wavefronts (`+waves=16 +ops=60`, seeds 1
+  to 10) it also decided every block, but one search took 715,828 of its
+  1,000,000 steps (seed 1), so busier tests may end undecided. Both come from
+  `make model-mixed-sweep`. Before the last change to the store orders, the
+  search ran out of steps on seeds 1 and 9 with 16 wavefronts, and the
+  undecided block of seed 1 was shown to have an order with an SMT solver
+  (z3), run by hand and checked by replaying the order.
 - `dr5_inval_promotion` passes, but it still passed with the detector cleared
   at the start or the end of a maintenance walk (tried on copies), so it does
   not yet show that invalidate-all leaves the detector alone.
