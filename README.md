@@ -210,11 +210,13 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
 - `dr5_inval_promotion` passes, but it still passed with the detector cleared
   at the start or the end of a maintenance walk (tried on copies).
   `dr5_inval_detector` fails on a copy whose detector is reset while the
-  banks take an invalidate-all and passes on this design, at 2x1.
+  banks take an invalidate-all (seven model violations at 2x1 and at 4x2)
+  and passes on this design.
 - The random runs with wg scope on shared words (`rand_wg_*`) also passed on
   the design from before the detector was wired. `wg_mp_random`, which gives
-  every consumer stale payload in its L1, fails there at 2x1 (87 and 167
-  model violations for seeds 21 and 22) and passes on this design.
+  every consumer stale payload in its L1, fails there (seeds 21 and 22, 87
+  and 167 model violations at 2x1, 199 and 345 at 4x2) and passes on this
+  design.
 - `walk_starve` also passes on the bank from before the walk held its ways
   (the worst wait there was 846 cycles against the bound of 1,536).
   `walk_way_reuse`, with 700 to 900 cycle fills, waited 62,040 cycles on one
