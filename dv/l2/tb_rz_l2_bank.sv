@@ -2370,7 +2370,7 @@ module tb_rz_l2_bank;
   int unsigned push_reads = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_data.read_i && dut.u_data.push_hits_access) push_reads++;
+    if (rst_n && dut.u_data.read_i && dut.u_data.u_retire.push_hits_access) push_reads++;
   end
 
   task automatic test_retire_forward();

@@ -46,12 +46,14 @@ sources() {
 
 printf '%s\n' "$@" > "$work/unmatched.txt"
 
-# RAM wrappers named in EQUIV_BLACKBOX are kept as cells whose port
-# directions come from their own RTL. equiv_struct merges a gold and a gate
-# instance only once their inputs are matched, and those inputs must still be
-# proven, so a mutant that changes what reaches a RAM is never hidden.
-# Without the port directions equiv_make would set the RAM outputs to undef,
-# which proves anything.
+# Modules named in EQUIV_BLACKBOX are kept as cells whose port directions
+# come from their own RTL. These are RAM wrappers, or whole submodules that
+# the mutant leaves alone. equiv_make pairs the gold and gate instance of each
+# box by name and adds an $equiv cell on every input, so those inputs must
+# still be proven and a mutant that changes what reaches a box is never
+# hidden. Without the port directions equiv_make would set the box outputs to
+# undef, which proves anything. The module that holds the mutant's line can
+# never be boxed, and slang cannot box a module with a type parameter.
 boxed=""
 boxlib=""
 merge=""
@@ -60,12 +62,71 @@ equiv_struct"
 # equiv_induct has no model for a black box, so with EQUIV_BLACKBOX every
 # match must already be proven by equiv_simple. EQUIV_SEQ shortens its look
 # back, because at 5 steps it proved only about 20 bits a second on rz_l1.
+# EQUIV_PROVE=induct skips equiv_simple and proves every match at once with
+# equiv_induct over EQUIV_SEQ steps. A box or RAM cell that equiv_make paired
+# then has one output shared by gold and gate, which the solver leaves free.
+# That only allows more behaviour than the RAM has, so a proof still holds.
+# EQUIV_SHORT=1 stops each cone of equiv_simple where it meets the other
+# side's cone. That keeps the problems small on a whole bank, but a net the
+# proof needs past such a point must then be left unmatched.
+unknown=""
+[ "${EQUIV_MEMORY:-map}" = cells ] && unknown=" -ignore-unknown-cells"
+short=""
+[ "${EQUIV_SHORT:-0}" = 1 ] && short=" -short"
 simple="
-equiv_simple -seq ${EQUIV_SEQ:-5}"
+equiv_simple$unknown$short -seq ${EQUIV_SEQ:-5}"
+induct="equiv_induct$unknown -seq 5"
+if [ "${EQUIV_PROVE:-simple}" = induct ]; then
+  merge=""
+  simple=""
+  induct="equiv_induct -ignore-unknown-cells -seq ${EQUIV_SEQ:-1}"
+fi
+# Modules instantiated below a module, one per file as the house style has it
+below() {
+  local name child
+  for name in $(grep -ohE '\brz_[a-z0-9_]+\b' "$(grep -l "^module $1\b" rtl/*/*.sv)" | sort -u); do
+    child=$(grep -l "^module $name\b" rtl/*/*.sv 2>/dev/null | head -1)
+    [ -n "$child" ] && [ "$name" != "$1" ] && echo "$name" && below "$name"
+  done
+}
+mutated=$(basename "$file" .sv)
+for module in ${EQUIV_BLACKBOX:-} ${EQUIV_HIERBOX:-}; do
+  if [ "$module" = "$mutated" ] || below "$module" | grep -qx "$mutated"; then
+    echo "$id: $module holds the mutant and cannot be boxed"
+    exit 2
+  fi
+done
+
+# EQUIV_HIERBOX boxes modules after elaboration instead. read_slang keeps the
+# hierarchy, so every instance is a module of its own with its own port
+# widths, and type parameters are no obstacle. The boxes are copied next to
+# gold and gate for equiv_make.
+hier=""
+hierbox=""
+hiercopy=""
+if [ -n "${EQUIV_HIERBOX:-}" ]; then
+  hier=" --keep-hierarchy"
+  merge="
+equiv_struct"
+  hierbox="
+hierarchy -top $top"
+  for module in $EQUIV_HIERBOX; do
+    hierbox="$hierbox
+select -assert-any $module\$*
+blackbox $module\$*"
+  done
+  hiercopy="
+design -copy-from boxes =A:blackbox"
+fi
+
 for module in ${EQUIV_BLACKBOX:-}; do
+  if [ "$module" = "$mutated" ] || below "$module" | grep -qx "$mutated"; then
+    echo "$id: $module holds the mutant and cannot be boxed"
+    exit 2
+  fi
   boxed="$boxed --blackboxed-module $module"
   boxlib="$boxlib
-read_slang $(grep -l "^module $module\b" rtl/*/*.sv) --top $module
+read_slang $(sources "$root") --top $module
 blackbox $module
 select -assert-any =$module/o:*"
 done
@@ -97,26 +158,31 @@ EQY
   proved='Successfully proved designs equivalent'
   refuted='Failed to prove equivalence'
 else
-  # Large RAMs stay whole and are matched as cells when EQUIV_MEMORY=keep
+  # Large RAMs stay whole and are matched as cells when EQUIV_MEMORY=keep.
+  # EQUIV_MEMORY=cells leaves the memory cells as read_slang made them,
+  # without the memory passes that ran out of time on the L2 data array.
   map=memory_map
   [ "${EQUIV_MEMORY:-map}" = keep ] && map="memory -nomap"
+  [ "${EQUIV_MEMORY:-map}" = cells ] && map="opt_clean"
   cat > "$work/$id.ys" <<YS
-read_slang $(sources "$root") --top $top$boxed
+read_slang $(sources "$root") --top $top$boxed$hier$hierbox
 prep -flatten -top $top
 $map
 rename $top gold
 design -stash gold
-read_slang $(sources "$work/gate") --top $top$boxed
+read_slang $(sources "$work/gate") --top $top$boxed$hier$hierbox
 prep -flatten -top $top
 $map
 rename $top gate
-design -stash gate
+design -stash gate${hier:+
+read_slang $(sources "$root") --top $top$hier$hierbox
+design -stash boxes}
 design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate$boxlib
+design -copy-from gate -as gate gate$boxlib$hiercopy
 equiv_make -blacklist $work/unmatched.txt gold gate equiv
 hierarchy -top equiv
 async2sync$merge$simple
-equiv_induct -seq 5
+$induct
 equiv_status -assert
 YS
   timeout "$limit" yosys -q -l "$work/equiv.log" "$work/$id.ys" > /dev/null 2>&1
@@ -126,8 +192,13 @@ YS
   refuted='Found [0-9]+ unproven [$]equiv cells in .equiv_status -assert.'
 fi
 
+# slang makes one box for every instance of a module, and hierarchy then cuts
+# or pads the ports of instances with other widths, which drops RAM bits from
+# the comparison.
 if [ $status -eq 124 ]; then
   result="undecided (over $limit s)"
+elif grep -q 'Resizing cell port' "$work/equiv.log"; then
+  result="undecided (box ports resized, see $work/equiv.log)"
 elif [ $status -eq 0 ] && grep -q "$proved" "$work/equiv.log"; then
   result="equivalent"
 elif grep -qE "$refuted" "$work/equiv.log"; then
