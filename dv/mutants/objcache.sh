@@ -31,15 +31,25 @@ fi
 depend=${out%.o}.d
 
 # Verilator's own runtime sources include none of the model's headers, so
-# their objects are shared by every build with the same flags.
+# their objects are shared by every build with the same flags and runtime.
+# Sources of our own (a DPI file) may include headers anywhere and are not
+# cached.
 headers=./*.h
 case $source in
-  /*/include/verilated*.cpp) headers="" ;;
+  /*/include/verilated*.cpp) headers="$(dirname "$source")/verilated*.h" ;;
+  */*) exec "$@" ;;
 esac
+# A file that only includes others (Verilator's __ALL.cpp) is keyed on them
+included=$(sed -n 's/^#include "\([^"]*\.cpp\)"$/\1/p' "$source")
+for file in $included; do
+  [ -f "$file" ] || exec "$@"
+done
+
 # shellcheck disable=SC2086
 key=$({
   printf '%s\n' "$@"
   cat "$source"
+  for file in $included; do cat "$file"; done
   [ -z "$headers" ] || cat $headers 2>/dev/null
 } | sha1sum)
 entry=$cache/${key%% *}
