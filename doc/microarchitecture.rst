@@ -40,7 +40,12 @@ the credit as used at the pick, and a credit bit must stay set until a flit
 takes it. The crossbar fills in the ``cu`` field.
 
 The reserved lane carries only drain lines (``RZ_XREQ_WRITE`` with
-``drain`` set) and ``RZ_XREQ_DRAIN_DONE``. Every other flit uses the normal
+``drain`` set) and ``RZ_XREQ_DRAIN_DONE``. A drain line is a line that the
+WCB gives up on its own (for a drain, the age limit, the high-water mark or a
+store that finds it full) while no normal-lane request of the same line is
+out. Such a line waits while an older write of its line is still on the
+reserved lane, because a later load of the line tracks only one reserved
+write. Every other flit uses the normal
 lane, and so may a drain line when the normal lane to its bank holds nothing
 but drain traffic.
 
@@ -130,9 +135,22 @@ bank with a credit is picked round-robin each cycle. A normal-lane request for
 a line whose drain write is on the reserved lane waits for that write's
 acknowledgment, so a line is never in flight on both lanes.
 
-Two behaviours go beyond the plan. Writes that were already queued before a
-snapshot (by the high-water mark, the age limit or a same-line drain) leave
-with ``drain`` low, and the drain still waits for their acknowledgments. A
+Lines given up for the age limit or the high-water mark take the reserved
+lane for a reason. On the normal lane they would queue behind the CU's loads
+to the same bank, and when that bank's MSHRs are full each of those loads
+waits for a freed MSHR and for the CU's next turn at the crosspoint. A drain
+that snapshots such a line waits just as long. With 15 CUs streaming misses
+into one bank at 16x8 this held a promoted acquire for 833 to 1,211 cycles
+(``promo_drain_mshr_full``). The releasing CU's lines had left for the age
+limit on the normal lane, and the first of them reached the bank about 750
+cycles after the drain command, behind about ten of the CU's loads, which
+the bank refused a dozen times between them. On the reserved lane the same
+rounds take 27 to 34 cycles.
+
+Two behaviours go beyond the plan. A write that left on the normal lane
+before a snapshot, ahead of a load or atomic of its line or behind a request
+of its line that was still out, leaves with ``drain`` low, and the drain
+still waits for its acknowledgment. A
 system-scope release fence sends ``RZ_XREQ_FENCE`` to every bank after its
 drain, so every bank writes back and drains its memory port. A system-scope
 release or acq_rel atomic sends the same release fence to every bank after its

@@ -164,6 +164,8 @@ module rz_l1_sequencer
   logic        side_wcb;
   logic        side_wcb_reserved;
   logic        side_reserved_live;
+  logic        side_normal_live;
+  logic        side_wcb_wait;
   line_t       side_line;
 
   assign picked_kind = miss_entry_i[miss_pick_idx_i].kind;
@@ -172,17 +174,25 @@ module rz_l1_sequencer
   assign side_miss = !s1_enqueue && miss_pick_valid_i;
   assign side_fence_banks = side_miss && picked_banks;
   assign side_atomic = side_miss && (picked_kind != MISS_FENCE) && !picked_banks;
-  assign side_wcb = !s1_enqueue && !miss_pick_valid_i && wcb_pick_valid_i;
   assign side_line = miss_pick_valid_i ? picked_line : wcb_line_i[wcb_pick_idx_i];
-  assign side_wcb_reserved = wcb_snap_i[wcb_pick_idx_i] && !miss_side_normal_hit_i &&
-      !wcb_side_normal_hit_i;
   assign side_reserved_live = wcb_side_reserved_hit_i &&
       !(ack_i && (ack_idx_i == wcb_side_reserved_idx_i));
+  assign side_normal_live = miss_side_normal_hit_i || wcb_side_normal_hit_i;
+
+  // Every line the WCB gives up, aged and high-water lines too, takes the
+  // reserved lane unless its line has normal-lane traffic out. On the normal
+  // lane it could queue behind loads that a full bank keeps refusing, and a
+  // drain that snapshots it would wait for those loads. A line whose older
+  // write is still on the reserved lane waits for that acknowledgment,
+  // because a later load of the line tracks only one reserved write.
+  assign side_wcb_wait = side_reserved_live && !side_normal_live;
+  assign side_wcb = !s1_enqueue && !miss_pick_valid_i && wcb_pick_valid_i && !side_wcb_wait;
+  assign side_wcb_reserved = !side_normal_live;
 
   assign side_line_o = side_line;
   assign pick_take_o = side_miss;
   assign pick_done_o = side_miss && (picked_kind == MISS_FENCE) && !picked_banks;
-  assign wcb_close_drain_o = side_wcb && wcb_snap_i[wcb_pick_idx_i];
+  assign wcb_close_drain_o = side_wcb && (wcb_snap_i[wcb_pick_idx_i] || side_wcb_reserved);
 
   // Queue pushes, WCB closes and hazards
   always_comb begin
