@@ -150,8 +150,8 @@ Findings of the first review
        (bank unit, fifteen CUs streaming misses with hot lines and system
        atomics, at least 56 of 64 on average, 61 measured before and after
        the change),
-       ``promo_drain_mshr_full`` (top, a promotion with every MSHR of the bank
-       busy, bounded by the watchdog)
+       ``promo_drain_mshr_full`` (top at 4x2 and 16x8, a promotion with every
+       MSHR of the bank busy, bounded by the watchdog)
    * - DR17
      - An invalidate walk drops a partial line whose fill is in flight, and
        the fill then returns memory data without the dirty bytes.

@@ -84,6 +84,7 @@ not changed since.
 | Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
+| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 27 to 34 cycles over four rounds, 63 to 64 reads outstanding (run on its own, not in the CI run) | `make test-top`, test `promo_drain_mshr_full` |
 | Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
@@ -196,14 +197,19 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   write mask (`rz_l2_data_ram`). The ASAP7 fakeram macros have none, so the
   data array does not map to them as it stands (see the microarchitecture
   notes).
-- With fifteen CUs streaming load misses to one bank at 16x8, a promoted
-  acquire whose drain goes to that bank took 833 to 1,211 cycles in three of
-  four rounds of `promo_drain_mshr_full` (56 in the first), and the bank's
-  outstanding reads fell from 64 to between 0 and 5 while it waited. The data
-  was correct. Letting an unused MSHR grant lapse (tested at the bank) did not
-  change this, so the cause lies elsewhere and is not known yet. The list runs
-  this test at 4x2, where it takes about 60 cycles with 63 to 64 reads
-  outstanding.
+- A WCB line whose own line still has a normal-lane request out is given up
+  on the normal lane, so a drain that snapshots it can still wait behind the
+  CU's loads to a bank whose MSHRs are full. No directed test covers this
+  case. Aged and high-water lines without such a request now take the
+  reserved lane, which brought `promo_drain_mshr_full` at 16x8 from 56, 833,
+  1,211 and 839 cycles down to 27 to 34 (see the microarchitecture notes).
+- Under the fifteen load streams of `promo_drain_mshr_full`, bank 0's tag
+  stage is nearly always busy. Over the 817 cycles of the slow second round
+  before the change, it took 266 fill beats, 133 replays and 390 crossbar
+  heads, 234 of which were refused for want of an MSHR, and the bank finished
+  only about 0.16 lines per cycle. In the three slow rounds its outstanding
+  reads fell to between 0 and 5 while the acquire waited. Whether they also
+  dip outside a long promotion has not been measured.
 - `sys_mixed_words_s2` (4x2) is listed as known. The reference model's search
   for an order of the atomics of a mixed word runs out of steps, so it is not
   decided whether the design or the search is at fault.
