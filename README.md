@@ -79,8 +79,8 @@ not changed since.
 |---|---|---|---|
 | L1 miss that hits in the L2, no other traffic, 16x8 | at most 20 cycles | 13 cycles | `make latency` |
 | L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.5% (7.96 per cycle) | `make test-top`, test `l2_hit_random` |
-| same with 30% stores | at least 85% | 92.3% (7.39 per cycle) | `make test-top`, test `l2_hit_random` |
-| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.3%, and 87.0% with 30% stores | `make test-top`, test `dr11_throughput` |
+| same with 30% stores | at least 85% | 98.8% (7.90 per cycle), run on its own after aged and high-water lines moved to the reserved lane (92.3% before) | `make test-top`, test `l2_hit_random` |
+| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.3%, and 92.1% with 30% stores, run on its own after aged and high-water lines moved to the reserved lane (87.0% before) | `make test-top`, test `dr11_throughput` |
 | Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
