@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
-# Synthesize one unit on ASAP7 and time it at 400 MHz: syn/synth.sh <unit> <output dir>
+# Synthesize one unit on ASAP7, buffer and size it, and time it at 400 MHz: syn/synth.sh <unit> <output dir>
 set -euo pipefail
 unit=$1
 out=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 nldm=$platform/lib/NLDM
+# ABC hangs when TERM is unset or dumb, or when TMPDIR is a long path
 export TMPDIR=/tmp
+export TERM=xterm
 mkdir -p "$out"
 cd "$root"
 
@@ -26,14 +28,16 @@ seq_lib=$out/SEQ_RVT_SS_nldm_220123.lib
 
 # Large RAMs
 yosys -q -l "$out/rams.log" -p "read_slang -f $root/rtl/rz_scc.f --top $unit --best-effort-hierarchy; \
-  hierarchy -top $unit; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2" > /dev/null
+  hierarchy -top $unit; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2 rz_l2_data_ram*/t:\$mem_v2" > /dev/null
 awk '/^module / { module = substr($2, 2) }
      /parameter .WIDTH / { width = $3 }
      /parameter .SIZE / { size = $3; if (size * width > 4096) print module, size, width }' \
   "$out/rams.txt" > "$out/macros.txt"
 
 # Each large RAM becomes a black box cell with the timing of the platform
-# fakeram macros (clock to output 218 ps, setup and hold 50 ps).
+# fakeram macros (clock to output 218 ps, setup and hold 50 ps). The L2 data
+# RAM gets a byte write mask pin with the same timing, although the ASAP7
+# fakeram has none.
 bb_modules=""
 bb_types=""
 index=0
@@ -60,6 +64,7 @@ index=0
     while (( (1 << abits) < size )); do abits=$((abits + 1)); done
     case $module in
       rz_ram_sp*) inputs="req_i we_i"; buses="addr_i:$abits wdata_i:$width" ;;
+      rz_l2_data_ram*) inputs="req_i we_i"; buses="addr_i:$abits byte_en_i:$((width / 8)) wdata_i:$width" ;;
       *) inputs="we_i re_i"; buses="waddr_i:$abits raddr_i:$abits wdata_i:$width" ;;
     esac
     echo "  cell ($cell) {"
@@ -67,12 +72,15 @@ index=0
     echo "    dont_touch : true;"
     echo "    dont_use : true;"
     echo "    type (${cell}_data) { base_type : array; data_type : bit; bit_width : $width; bit_from : $((width - 1)); bit_to : 0; downto : true; }"
+    if [[ $module == rz_l2_data_ram* ]]; then
+      echo "    type (${cell}_mask) { base_type : array; data_type : bit; bit_width : $((width / 8)); bit_from : $((width / 8 - 1)); bit_to : 0; downto : true; }"
+    fi
     echo "    type (${cell}_addr) { base_type : array; data_type : bit; bit_width : $abits; bit_from : $((abits - 1)); bit_to : 0; downto : true; }"
     echo "    pin (clk_i) { direction : input; capacitance : 5; clock : true; }"
     for pin in $inputs $buses; do
       name=${pin%%:*}
       if [[ $pin == *:* ]]; then
-        kind=data; [[ $name == *addr* ]] && kind=addr
+        kind=data; [[ $name == *addr* ]] && kind=addr; [[ $name == byte_en_i ]] && kind=mask
         echo "    bus ($name) { bus_type : ${cell}_$kind; direction : input; capacitance : 5;"
       else
         echo "    pin ($name) { direction : input; capacitance : 5;"
@@ -91,33 +99,115 @@ index=0
   echo "}"
 } > "$out/macros.lib"
 
-# Synthesis
+# OpenROAD needs an abstract for every black box. The pins sit in a column on
+# M4, because nothing is placed or routed here.
+index=0
+{
+  echo "VERSION 5.8 ;"
+  echo "BUSBITCHARS \"[]\" ;"
+  echo "DIVIDERCHAR \"/\" ;"
+  while read -r module size width; do
+    cell=rz_macro_$index
+    index=$((index + 1))
+    abits=1
+    while (( (1 << abits) < size )); do abits=$((abits + 1)); done
+    case $module in
+      rz_ram_sp*) pins="clk_i:1:INPUT req_i:1:INPUT we_i:1:INPUT addr_i:$abits:INPUT wdata_i:$width:INPUT" ;;
+      rz_l2_data_ram*) pins="clk_i:1:INPUT req_i:1:INPUT we_i:1:INPUT addr_i:$abits:INPUT byte_en_i:$((width / 8)):INPUT wdata_i:$width:INPUT" ;;
+      *) pins="clk_i:1:INPUT we_i:1:INPUT re_i:1:INPUT waddr_i:$abits:INPUT raddr_i:$abits:INPUT wdata_i:$width:INPUT" ;;
+    esac
+    pins="$pins rdata_o:$width:OUTPUT"
+    echo "MACRO $cell"
+    echo "  CLASS BLOCK ;"
+    echo "  ORIGIN 0 0 ;"
+    echo "  SIZE 20 BY 200 ;"
+    row=0
+    for pin in $pins; do
+      IFS=: read -r name bits direction <<< "$pin"
+      for ((bit = 0; bit < bits; bit++)); do
+        label=$name
+        [[ $name == clk_i || $name == req_i || $name == we_i || $name == re_i ]] || label="$name[$bit]"
+        y=$((100 + row * 48))
+        echo "  PIN $label"
+        echo "    DIRECTION $direction ;"
+        echo "    USE SIGNAL ;"
+        echo "    PORT"
+        echo "      LAYER M4 ;"
+        printf '        RECT 0 %d.%03d 0.024 %d.%03d ;\n' $((y / 1000)) $((y % 1000)) $(((y + 24) / 1000)) $(((y + 24) % 1000))
+        echo "    END"
+        echo "  END $label"
+        row=$((row + 1))
+      done
+    done
+    echo "END $cell"
+  done < "$out/macros.txt"
+  echo "END LIBRARY"
+} > "$out/macros.lef"
+
+# Synthesis keeps the hierarchy and maps every module with ABC on its own,
+# because ABC does not finish on the flattened bank. The remaining small
+# memories are mapped to flops straight away, because the write-retire
+# buffer's array has 265 write ports and Yosys's memory optimisation stalls
+# on it.
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+printf '%s\n' strash dc2 'map {D}' topo > "$out/abc.script"
 abc_libs=""
 for lib in $libs; do abc_libs="$abc_libs -liberty $lib"; done
 yosys -q -l "$out/synth.log" -p "read_slang -f $root/rtl/rz_scc.f --top $unit --best-effort-hierarchy; \
   hierarchy -top $unit; ${bb_modules:+blackbox $bb_modules;} \
-  synth -top $unit -flatten -noabc; $bb_types autoname t:\$_*DFF*; \
+  proc; memory_collect; memory_map; opt_clean; \
+  synth -top $unit -noabc; $bb_types autoname t:\$_*DFF*; \
   dfflibmap -liberty $seq_lib $dont_use; \
-  abc -D 2500 $abc_libs $dont_use; \
+  abc -script $out/abc.script -D 2500 $abc_libs $dont_use; \
   opt_clean -purge; \
-  hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
+  hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
   setundef -zero; splitnets -ports; opt_clean -purge; \
-  tee -q -o $out/stat.txt stat $abc_libs; \
+  tee -q -o $out/stat.txt stat -top $unit $abc_libs; \
   write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v" > /dev/null
+echo "synthesis done after $SECONDS s"
 
-# Timing at 2.5 ns. Ports get no external delay, so only paths inside the
-# unit and through its ports within one cycle are checked.
-cat > "$out/sta.tcl" <<TCL
+# Buffering, sizing and timing at 2.5 ns. Nothing is placed, so wires carry no
+# parasitics and every figure counts pin loads only. Ports get no external
+# delay, so only paths inside the unit and through its ports within one cycle
+# are checked.
+lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $out/macros.lef"
+cat > "$out/repair.tcl" <<TCL
+foreach lef [list $lefs] { read_lef \$lef }
 foreach lib [list $libs $out/macros.lib] { read_liberty \$lib }
 read_verilog $out/netlist.v
 link_design $unit
 create_clock -name clk -period 2500 [get_ports clk_i]
 set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
 set_output_delay 0 -clock clk [all_outputs]
-report_checks -path_delay max -digits 1
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
+# The layer values only bound the buffer spacing, and no parasitics are estimated
+source $platform/setRC.tcl
+
+puts "== before repair"
+puts "instances [llength [get_cells *]]"
+report_worst_slack -max -digits 1
+report_tns -digits 1
+report_design_area
+
+# Buffer the ports so that a high-fanout input is repaired like any other net.
+# The buffer trees need locations, so the cells get the global placer's
+# initial placement, which is quick.
+buffer_ports -inputs -outputs
+source $platform/openRoad/make_tracks.tcl
+place_pins -hor_layers M4 -ver_layers M5
+global_placement -skip_nesterov_place
+set_max_fanout 16 [current_design]
+repair_design
+repair_timing -setup -setup_margin 0 -repair_tns 100
+
+puts "== after repair"
+puts "instances [llength [get_cells *]]"
+report_design_area
+report_checks -path_delay max -digits 1 -fields {fanout cap slew}
 report_worst_slack -max -digits 1
 report_tns -digits 1
 report_checks -path_delay max -format end -group_path_count 100000 -slack_max 0 -digits 1
 TCL
-sta -no_init -no_splash -exit "$out/sta.tcl" > "$out/timing.rpt" 2>&1
+openroad -no_init -no_splash -exit "$out/repair.tcl" > "$out/timing.rpt" 2>&1
+echo "timing done after $SECONDS s"

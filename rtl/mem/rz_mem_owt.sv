@@ -72,12 +72,23 @@ module rz_mem_owt
   assign slot_valid_o = valid_q;
 
   // Lowest free slot
-  always_comb begin
-    free_slot = '0;
-    for (int slot = Depth - 1; slot >= 0; slot--) begin
-      if (!valid_q[slot]) free_slot = SlotW'(slot);
-    end
+  // The search is a balanced tree of pairwise picks, heap-ordered with the
+  // leaves at Depth-1 and up, because a plain loop maps to a chain through
+  // every slot that does not fit in the cycle.
+  logic [2*Depth-2:0] node_free;
+  logic [SlotW-1:0]   node_slot [2*Depth-1];
+
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_leaf
+    assign node_free[Depth-1+slot] = !valid_q[slot];
+    assign node_slot[Depth-1+slot] = SlotW'(slot);
   end
+
+  for (genvar node = 0; node < Depth - 1; node++) begin : g_node
+    assign node_free[node] = node_free[2*node+1] || node_free[2*node+2];
+    assign node_slot[node] = node_free[2*node+1] ? node_slot[2*node+1] : node_slot[2*node+2];
+  end
+
+  assign free_slot = node_slot[0];
 
   // Hazard compare
   always_comb begin
@@ -188,6 +199,10 @@ module rz_mem_owt
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_count_sum == total_count_q);
   occupancy_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) total_count_q <= CountW'(Depth));
+  depth_power_of_two_a :
+  assert property (@(posedge clk_i) (1 << SlotW) == Depth);
+  free_slot_found_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> node_free[0] && !valid_q[free_slot]);
   alloc_when_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> alloc_ready_o);
   resp_when_outstanding_a :
