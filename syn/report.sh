@@ -5,13 +5,13 @@ dir=$1
 shift
 status=0
 
-printf '%-12s %9s %6s %10s %11s %10s %12s %9s  %s\n' unit cells macros "area um2" "unbuffered" "slack ps" "tns ps" failing "worst path"
+printf '%-22s %9s %6s %10s %11s %10s %12s %9s  %s\n' unit cells macros "area um2" "unbuffered" "slack ps" "tns ps" failing "worst path"
 for unit in "$@"; do
   out=$dir/$unit
   rpt=$out/timing.rpt
   if [ ! -f "$out/done" ] || [ ! -f "$rpt" ] || ! grep -q '^== after repair' "$rpt" \
       || [ "$(grep -c '^worst slack max' "$rpt")" -ne 2 ] || [ "$(grep -c '^tns max' "$rpt")" -ne 2 ]; then
-    printf '%-12s %s\n' "$unit" "not finished"
+    printf '%-22s %s\n' "$unit" "not finished"
     status=1
     continue
   fi
@@ -41,7 +41,7 @@ for unit in "$@"; do
     after && /^Endpoint:/ { end = $2 }
     after && /^Path Group:/ { group = $3 }
     after && group == "clk" && /slack \((MET|VIOLATED)\)/ { print start " -> " end; exit }' "$rpt")
-  printf '%-12s %9s %6s %10s %11s %10s %12s %9s  %s\n' "$unit" "$cells" "$macros" "$area" "$before" "$slack" "$tns" "$failing" "$path"
+  printf '%-22s %9s %6s %10s %11s %10s %12s %9s  %s\n' "$unit" "$cells" "$macros" "$area" "$before" "$slack" "$tns" "$failing" "$path"
   if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
     status=1
   fi

@@ -26,9 +26,23 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
 done
 seq_lib=$out/SEQ_RVT_SS_nldm_220123.lib
 
+# A unit named design.instance is one instance of the design, synthesized
+# with the parameters it has there and renamed design_instance.
+design=${unit%%.*}
+top=$unit
+select_top="hierarchy -top $design"
+if [[ $unit == *.* ]]; then
+  top=${unit//./_}
+  yosys -q -p "read_slang -f $root/rtl/rz_scc.f --top $design --best-effort-hierarchy; \
+    hierarchy -top $design; tee -q -o $out/modules.txt ls" > /dev/null
+  part=$(awk -v suffix="\$$unit" '{ n = length($1); k = length(suffix); if (n > k && substr($1, n - k + 1) == suffix) print $1 }' "$out/modules.txt")
+  [ -n "$part" ] || { echo "no module for $unit"; exit 1; }
+  select_top="hierarchy -top $design; hierarchy -top $part; rename $part $top"
+fi
+
 # Large RAMs
-yosys -q -l "$out/rams.log" -p "read_slang -f $root/rtl/rz_scc.f --top $unit --best-effort-hierarchy; \
-  hierarchy -top $unit; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2 rz_l2_data_ram*/t:\$mem_v2" > /dev/null
+yosys -q -l "$out/rams.log" -p "read_slang -f $root/rtl/rz_scc.f --top $design --best-effort-hierarchy; \
+  $select_top; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2 rz_l2_data_ram*/t:\$mem_v2" > /dev/null
 awk '/^module / { module = substr($2, 2) }
      /parameter .WIDTH / { width = $3 }
      /parameter .SIZE / { size = $3; if (size * width > 4096) print module, size, width }' \
@@ -153,16 +167,16 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 printf '%s\n' strash dc2 'map {D}' topo > "$out/abc.script"
 abc_libs=""
 for lib in $libs; do abc_libs="$abc_libs -liberty $lib"; done
-yosys -q -l "$out/synth.log" -p "read_slang -f $root/rtl/rz_scc.f --top $unit --best-effort-hierarchy; \
-  hierarchy -top $unit; ${bb_modules:+blackbox $bb_modules;} \
+yosys -q -l "$out/synth.log" -p "read_slang -f $root/rtl/rz_scc.f --top $design --best-effort-hierarchy; \
+  $select_top; ${bb_modules:+blackbox $bb_modules;} \
   proc; memory_collect; memory_map; opt_clean; \
-  synth -top $unit -noabc; $bb_types autoname t:\$_*DFF*; \
+  synth -top $top -noabc; $bb_types autoname t:\$_*DFF*; \
   dfflibmap -liberty $seq_lib $dont_use; \
   abc -script $out/abc.script -D 2500 $abc_libs $dont_use; \
   opt_clean -purge; \
   hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
   setundef -zero; splitnets -ports; opt_clean -purge; \
-  tee -q -o $out/stat.txt stat -top $unit $abc_libs; \
+  tee -q -o $out/stat.txt stat -top $top $abc_libs; \
   write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v" > /dev/null
 echo "synthesis done after $SECONDS s"
 
@@ -175,7 +189,7 @@ cat > "$out/repair.tcl" <<TCL
 foreach lef [list $lefs] { read_lef \$lef }
 foreach lib [list $libs $out/macros.lib] { read_liberty \$lib }
 read_verilog $out/netlist.v
-link_design $unit
+link_design $top
 create_clock -name clk -period 2500 [get_ports clk_i]
 set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
 set_output_delay 0 -clock clk [all_outputs]
