@@ -16,6 +16,8 @@ for unit in "$@"; do
     continue
   fi
   macros=$(grep -c . "$out/macros.txt")
+  # OpenROAD counts the black boxes' abstract area, which is not real
+  macro_area=$(awk '/^  SIZE / { sum += $2 * $4 } END { print sum + 0 }' "$out/macros.lef")
 
   # Figures after buffering and sizing, and the slack before it
   before=$(awk '/^worst slack max/ { print $4; exit }' "$rpt")
@@ -26,6 +28,7 @@ for unit in "$@"; do
     after && /^worst slack max/ { slack = $4 }
     after && /^tns max/ { tns = $3 }
     END { print cells, area, slack, tns }' "$rpt")"
+  area=$((area - macro_area))
 
   # Failing endpoints are listed one a line after the end-point header
   failing=$(awk '

@@ -113,8 +113,8 @@ index=0
   echo "}"
 } > "$out/macros.lib"
 
-# OpenROAD needs an abstract for every black box. The pins sit in a column on
-# M4, because nothing is placed or routed here.
+# OpenROAD needs an abstract for every black box. The pins sit in columns of
+# a thousand on M4, because nothing is placed or routed here.
 index=0
 {
   echo "VERSION 5.8 ;"
@@ -134,20 +134,22 @@ index=0
     echo "MACRO $cell"
     echo "  CLASS BLOCK ;"
     echo "  ORIGIN 0 0 ;"
-    echo "  SIZE 20 BY 200 ;"
+    echo "  SIZE 1 BY 50 ;"
     row=0
     for pin in $pins; do
       IFS=: read -r name bits direction <<< "$pin"
       for ((bit = 0; bit < bits; bit++)); do
         label=$name
         [[ $name == clk_i || $name == req_i || $name == we_i || $name == re_i ]] || label="$name[$bit]"
-        y=$((100 + row * 48))
+        x=$((row / 1000 * 100))
+        y=$((100 + row % 1000 * 48))
         echo "  PIN $label"
         echo "    DIRECTION $direction ;"
         echo "    USE SIGNAL ;"
         echo "    PORT"
         echo "      LAYER M4 ;"
-        printf '        RECT 0 %d.%03d 0.024 %d.%03d ;\n' $((y / 1000)) $((y % 1000)) $(((y + 24) / 1000)) $(((y + 24) % 1000))
+        printf '        RECT %d.%03d %d.%03d %d.%03d %d.%03d ;\n' $((x / 1000)) $((x % 1000)) $((y / 1000)) $((y % 1000)) \
+          $(((x + 24) / 1000)) $(((x + 24) % 1000)) $(((y + 24) / 1000)) $(((y + 24) % 1000))
         echo "    END"
         echo "  END $label"
         row=$((row + 1))
@@ -209,7 +211,7 @@ report_design_area
 # initial placement, which is quick.
 buffer_ports -inputs -outputs
 source $platform/openRoad/make_tracks.tcl
-place_pins -hor_layers M4 -ver_layers M5
+place_pins -hor_layers M4 -ver_layers M5 -min_distance 1 -min_distance_in_tracks
 global_placement -skip_nesterov_place
 set_max_fanout 16 [current_design]
 repair_design
