@@ -7,8 +7,11 @@ own with Yosys and the slang front end, then buffers, sizes and times it with
 OpenROAD. The whole design is too large to take in one piece, and so is the
 crossbar at 16 CUs and 8 banks (about 1.8 million cells), so the crossbar is
 timed as one bank column (``rz_xbar_req_bank``) and one CU row
-(``rz_xbar_rsp_cu``). Every unit is built at the default configuration of 16
-CUs and 8 banks.
+(``rz_xbar_rsp_cu``). The whole L2 bank ran out of memory in Yosys, so it is
+timed instance by instance. A unit named ``rz_l2_bank.u_mshr`` is the
+bank's MSHR file, elaborated inside the bank so that it has the bank's
+parameters and then synthesized on its own. Every unit is built at the
+default configuration of 16 CUs and 8 banks.
 
 Flow
 ----
@@ -49,3 +52,237 @@ timed through its recovery checks once it is buffered.
 report lacks a figure, and it exits non-zero when a slack is negative.
 Every unit has 20 minutes (``SYN_TIMEOUT``), and the units run one after the
 other.
+
+Results
+-------
+
+The figures below come from ``make synth`` with the reports in
+``build/syn``, printed by ``syn/report.sh``. The slack is the worst setup
+slack after ``repair_timing``, and a unit that did not finish inside its
+time limit is marked so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area without RAMs (um2)
+     - Slack before buffering (ps)
+     - Worst setup slack (ps)
+     - Total negative slack (ps)
+     - Worst path
+   * - ``rz_ctrl``
+     - 3,984
+     - 421
+     - -247.7
+     - +1,078.7
+     - 0.0
+     - ``apb_req_i[51]`` to ``event_count_q_$_DFF_PN0__Q_64``
+   * - ``rz_mem_port``
+     - 40,292
+     - 5,684
+     - -8,777.4
+     - +501.9
+     - 0.0
+     - ``u_owt/valid_q_$_DFF_PN0__Q_3`` to ``u_owt/tag_q[27]_$_DFFE_PP__Q``
+   * - ``rz_l1``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+   * - ``rz_xbar_req_bank``
+     - 166,909
+     - 24,725
+     - -30,451.5
+     - +801.4
+     - 0.0
+     - ``u_arb_normal/priority_q_$_DFFE_PN1P__Q`` to ``offer_q_$_DFFE_PP__Q_387``
+   * - ``rz_xbar_rsp_cu``
+     - 69,478
+     - 10,247
+     - -14,758.0
+     - +1,214.1
+     - 0.0
+     - ``g_bank[0].u_xpoint/u_normal/count_q_$_DFFE_PN0P__Q_1`` to ``rsp_q_$_DFFE_PP__Q_431``
+   * - ``rz_l2_bank.u_tag_stage``
+     - 14,594
+     - 1,754
+     - -23,012.0
+     - +1,270.9
+     - 0.0
+     - ``t_req_q_$_DFFE_PP__Q_638`` to ``d_req_q_$_DFFE_PP__Q_307``
+   * - ``rz_l2_bank.u_decide``
+     - 7,172
+     - 669
+     - -2,797.7
+     - +707.1
+     - 0.0
+     - ``req_i[623]`` to ``line_state_o[1]``
+   * - ``rz_l2_bank.u_row_stage``
+     - 15,120
+     - 2,035
+     - -13,667.9
+     - +1,555.1
+     - 0.0
+     - ``dirty_write_i`` to ``m_dirty_row_q_$_DFFE_PP__Q_73``
+   * - ``rz_l2_bank.u_exec_stage``
+     - 22,468
+     - 2,546
+     - -5,633.0
+     - +11.8
+     - 0.0
+     - ``a_req_q_$_DFFE_PP__Q_589`` to ``a_line_q_$_DFFE_PP__Q_448``
+   * - ``rz_l2_bank.u_data``
+     - 49,485
+     - 5,986
+     - -23,459.1
+     - +936.0
+     - 0.0
+     - ``read_i`` to ``g_sub[0].g_half[0].u_ram``
+   * - ``rz_l2_bank.u_mshr``
+     - 57,147
+     - 7,842
+     - -24,271.8
+     - +9.3
+     - 0.0
+     - ``u_ready_fifo/read_ptr_q_$_DFFE_PN0P__Q_2`` to ``u_ready_fifo/storage_q[10]_$_DFFE_PP__Q_2``
+   * - ``rz_l2_bank.u_detector``
+     - 88,534
+     - 12,075
+     - -41,728.9
+     - +48.4
+     - 0.0
+     - ``d_copy_q_$_DFFE_PN0P__Q_97`` to ``u_promo/fresh_q_$_DFF_PN0__Q_798``
+   * - ``rz_l2_bank.u_walk``
+     - 5,817
+     - 671
+     - -4,600.3
+     - +1,758.3
+     - 0.0
+     - ``state_q_$_DFFE_PN0P__Q_1`` to ``left_q_$_DFF_PN0__Q_2``
+   * - ``rz_l2_bank.u_tags``
+     - 53,198
+     - 5,914
+     - -31,359.9
+     - +1,433.3
+     - 0.0
+     - ``update_set_i[2]`` to ``plru_q_$_DFFE_PN0P__Q_458``
+   * - ``rz_l2_bank.u_rsp_queue``
+     - 39,177
+     - 5,006
+     - -22,668.2
+     - +12.9
+     - 0.0
+     - ``valid_q_$_DFF_PN0__Q_1`` to ``cu_count_o[43]``
+   * - ``rz_l2_bank.u_wb_queue``
+     - 12,983
+     - 1,786
+     - -4,881.7
+     - +1,830.7
+     - 0.0
+     - ``tail_q_$_DFFE_PN0P__Q_1`` to ``data_q[0]_$_DFFE_PP__Q_360``
+   * - ``rz_l2_bank.u_walk_turn``
+     - 694
+     - 84
+     - +1,472.0
+     - +1,472.0
+     - 0.0
+     - ``u_turn_arb/priority_q_$_DFFE_PN1P__Q`` to ``owed_q_$_DFF_PN0__Q_11``
+
+Timing fixes
+------------
+
+We fixed the paths that limited the slack after buffering, worst first. Each
+fix keeps the unit's latency and its tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - Cells
+     - Slack before buffering (ps)
+     - Worst setup slack (ps)
+     - Worst path after repair
+   * - ``rz_l1``
+     - before the fix
+     - 210,887
+     - -150,713.1
+     - +0.4
+     - ``u_issue/g_queue[3].u_normal/read_ptr_q`` to ``u_miss/sent_q``
+   * - ``rz_l1``
+     - after the fix
+     - not finished
+     - -118,507.4
+     - not finished
+     - 
+   * - ``rz_mem_port``
+     - before the fix
+     - 39,679
+     - -6,014.5
+     - 0.0
+     - ``u_owt/valid_q`` to ``u_owt/tag_q[6]``
+   * - ``rz_mem_port``
+     - after the fix
+     - 40,292
+     - -8,777.4
+     - +501.9
+     - ``u_owt/valid_q`` to ``u_owt/tag_q[27]``
+
+The L1 figures before the fix come from an earlier state of this flow, in
+which Yosys's own memory passes mapped the small memories. In that run
+``repair_design`` left a worst slack of -708.9 ps over 11,125 failing
+endpoints, the worst of them a data bit of the issue stage's output
+register, and ``repair_timing`` closed it to +0.4 ps in about 13 minutes.
+After the fix, ``repair_design`` left -393.5 ps over 12,153 endpoints, the
+worst now in the L1 tag RAM's flops (``u_array/g_tag[0].u_tag_ram``), but
+``repair_timing`` did not finish inside the 20-minute limit, because
+synthesis alone took 795 s on a machine with a load average of about 25.
+So there is no final L1 figure after the fix yet.
+
+The slack before buffering moves by several nanoseconds between runs and
+says little, because single gates drive hundreds of loads there.
+
+L1 issue stage (``rz_l1_issue``)
+   The bank arbiter's grant selected a queue head, the head's WCB and miss
+   indices selected a 512-bit WCB line and a miss entry, and the result went
+   into a 700-bit output register, all in one cycle. Before buffering, the
+   endpoint with the worst slack was a data bit of that register. The pick
+   (valid, bank, lane, kind and the two entry indices) is now registered
+   instead, and the flit is read through the registered indices in the next
+   cycle, which is the cycle it was sent in before. A picked WCB line is
+   closed and waits for its ack, and the miss fields read there do not
+   change while the request is out, so the flit is the same. The fence step
+   and its order can change, so they are taken at the pick.
+
+Outstanding-write table (``rz_mem_owt``)
+   The lowest free slot of the 128-entry table was found with a loop, which
+   maps to a chain of about 64 gates. It fed the tag, link and RAM writes of
+   the new slot and left them with no slack after repair. The search is now a
+   balanced tree of seven levels.
+
+Open items
+----------
+
+Every unit that finished meets 2.5 ns with this wire model, but several
+have little room: the MSHR file (9 ps), the exec stage (12 ps), the response
+queue (13 ps) and the detector (48 ps). The decide stage is combinational, so
+its figure is a path from its ports to its ports and says nothing about the
+stages around it. These should be looked at again once a placed run with
+estimated wires exists.
+
+``rz_l1`` has no final figure after the issue-stage fix, because its run
+went past the 20-minute limit in ``repair_timing``. The whole ``rz_l2_bank``
+does not fit in Yosys in the memory we have, the logic in ``rz_l2_bank.sv``
+itself and the small command arbiter ``u_cmd_arb`` are not timed, and no
+path is checked across two units or two bank instances.
+
+Note that ``repair_design`` builds long serial chains of slew buffers on
+high-fanout nets, because all cells of the initial placement sit in one
+cluster. Some worst paths run through ten such buffers, so a placed run
+should do better on those nets and worse on long wires. Yosys also warns
+about undriven read-mux wires in the L1's issue queues: their depth of 48 is
+not a power of two, and those wires only serve addresses past the end, which
+are tied to zero.

@@ -135,54 +135,67 @@ stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, sla
 
 ## Synthesis
 
-`make synth` synthesizes each unit on its own, because the whole design is
-too large to take in one piece: `rz_l1`, `rz_xbar`, `rz_l2_bank`,
-`rz_mem_port` and `rz_ctrl`, all at the default configuration of 16 CUs and
-8 banks. Yosys reads the RTL with `read_slang`, flattens the unit, maps the
-flip-flops with `dfflibmap` and the logic with `abc -D 2500`, using the ASAP7
-RVT libraries of the platform's slow corner (SS, 0.63 V, 100 C). OpenSTA then
-times the netlist with a 2.5 ns clock. Every unit has 20 minutes
-(`SYN_TIMEOUT`), and a unit that runs past that is reported as not finished.
-`syn/report.sh` prints the table below.
+`make synth` synthesizes each unit on its own with Yosys and `read_slang`,
+then buffers, sizes and times it with OpenROAD on ASAP7 at 400 MHz (2.5 ns),
+at the slow corner (SS, 0.63 V, 100 C) with the RVT cells. Every unit is
+built at the default configuration of 16 CUs and 8 banks. The flow, its wire
+model and its limits are described in `doc/synthesis.rst`. In short, the
+netlist is hierarchical, RAMs over 4,096 bits are black boxes with the
+fakeram's timing, `repair_design` and `repair_timing -setup` run after a
+rough initial placement, and the timing has no wire parasitics, so the
+figures count pin loads only and will lose some slack to real wires.
 
-A RAM wrapper that holds more than 4,096 bits becomes a black box. Its cell
-gets the timing of the platform's fakeram macros (218 ps clock to output, 50
-ps setup and hold) from a liberty file that `syn/synth.sh` writes, and no
-area. Smaller wrappers are synthesized as flip-flops. Ports have no external
-delay, and nothing is placed or buffered, so high-fanout nets look slower
-than they will after placement and repair. Note that the slack of a unit can
-move by a few hundred picoseconds between ABC runs.
+The crossbar at 16x8 (about 1.8 million cells) is too large for OpenROAD in
+the memory we have, so it is timed as one bank column (`rz_xbar_req_bank`)
+and one CU row (`rz_xbar_rsp_cu`). The whole bank
+(`rz_l2_bank`) ran out of memory in Yosys after about nine minutes on the
+shared machine, so it is timed instance by instance (`rz_l2_bank.u_mshr` is
+the MSHR file with the parameters it has in the bank). That leaves the logic
+in `rz_l2_bank.sv` itself and the paths between the instances untimed.
 
-| Unit | Cells | RAM black boxes | Area without RAMs (um2) | Worst setup slack | Worst path |
-|---|---|---|---|---|---|
-| `rz_ctrl` | 1,335 | 0 | 156.3 | +438.3 ps | `bank_err_valid_i[6]` to `capture_addr_q` |
-| `rz_mem_port` | 29,492 | 3 | 4,564.3 | -6,585.3 ps | `u_wbq.u_arb.priority_q` to `u_owt.tag_q` |
-| `rz_xbar` | 1,823,299 | 0 | 297,045.8 | -9,621.2 ps | `cu_req_bank_i[47]` to `u_req_net.g_bank[2].u_bank.g_cu[0].u_normal.storage_q[1]` |
-| `rz_l1` | 154,506 | 2 | 24,019.6 | -18,820.4 ps | `u_front.s1_valid_q` to `u_issue.g_queue[0].u_normal.storage_q[0]` |
-| `rz_l2_bank` | not finished in 35 minutes | 17 | | | |
+| Unit | Cells | RAM black boxes | Area without RAMs (um2) | Slack before buffering | Worst setup slack | Total negative slack | Worst path |
+|---|---|---|---|---|---|---|---|
+| `rz_ctrl` | 3,984 | 0 | 421 | -247.7 ps | +1,078.7 ps | 0.0 ps | `apb_req_i[51]` to `event_count_q_$_DFF_PN0__Q_64` |
+| `rz_mem_port` | 40,292 | 3 | 5,684 | -8,777.4 ps | +501.9 ps | 0.0 ps | `u_owt/valid_q_$_DFF_PN0__Q_3` to `u_owt/tag_q[27]_$_DFFE_PP__Q` |
+| `rz_l1` | not finished | | | | | | |
+| `rz_xbar_req_bank` | 166,909 | 0 | 24,725 | -30,451.5 ps | +801.4 ps | 0.0 ps | `u_arb_normal/priority_q_$_DFFE_PN1P__Q` to `offer_q_$_DFFE_PP__Q_387` |
+| `rz_xbar_rsp_cu` | 69,478 | 0 | 10,247 | -14,758.0 ps | +1,214.1 ps | 0.0 ps | `g_bank[0].u_xpoint/u_normal/count_q_$_DFFE_PN0P__Q_1` to `rsp_q_$_DFFE_PP__Q_431` |
+| `rz_l2_bank.u_tag_stage` | 14,594 | 0 | 1,754 | -23,012.0 ps | +1,270.9 ps | 0.0 ps | `t_req_q_$_DFFE_PP__Q_638` to `d_req_q_$_DFFE_PP__Q_307` |
+| `rz_l2_bank.u_decide` | 7,172 | 0 | 669 | -2,797.7 ps | +707.1 ps | 0.0 ps | `req_i[623]` to `line_state_o[1]` |
+| `rz_l2_bank.u_row_stage` | 15,120 | 0 | 2,035 | -13,667.9 ps | +1,555.1 ps | 0.0 ps | `dirty_write_i` to `m_dirty_row_q_$_DFFE_PP__Q_73` |
+| `rz_l2_bank.u_exec_stage` | 22,468 | 0 | 2,546 | -5,633.0 ps | +11.8 ps | 0.0 ps | `a_req_q_$_DFFE_PP__Q_589` to `a_line_q_$_DFFE_PP__Q_448` |
+| `rz_l2_bank.u_data` | 49,485 | 8 | 5,986 | -23,459.1 ps | +936.0 ps | 0.0 ps | `read_i` to `g_sub[0].g_half[0].u_ram` |
+| `rz_l2_bank.u_mshr` | 57,147 | 1 | 7,842 | -24,271.8 ps | +9.3 ps | 0.0 ps | `u_ready_fifo/read_ptr_q_$_DFFE_PN0P__Q_2` to `u_ready_fifo/storage_q[10]_$_DFFE_PP__Q_2` |
+| `rz_l2_bank.u_detector` | 88,534 | 0 | 12,075 | -41,728.9 ps | +48.4 ps | 0.0 ps | `d_copy_q_$_DFFE_PN0P__Q_97` to `u_promo/fresh_q_$_DFF_PN0__Q_798` |
+| `rz_l2_bank.u_walk` | 5,817 | 0 | 671 | -4,600.3 ps | +1,758.3 ps | 0.0 ps | `state_q_$_DFFE_PN0P__Q_1` to `left_q_$_DFF_PN0__Q_2` |
+| `rz_l2_bank.u_tags` | 53,198 | 8 | 5,914 | -31,359.9 ps | +1,433.3 ps | 0.0 ps | `update_set_i[2]` to `plru_q_$_DFFE_PN0P__Q_458` |
+| `rz_l2_bank.u_rsp_queue` | 39,177 | 0 | 5,006 | -22,668.2 ps | +12.9 ps | 0.0 ps | `valid_q_$_DFF_PN0__Q_1` to `cu_count_o[43]` |
+| `rz_l2_bank.u_wb_queue` | 12,983 | 0 | 1,786 | -4,881.7 ps | +1,830.7 ps | 0.0 ps | `tail_q_$_DFFE_PN0P__Q_1` to `data_q[0]_$_DFFE_PP__Q_360` |
+| `rz_l2_bank.u_walk_turn` | 694 | 0 | 84 | +1,472.0 ps | +1,472.0 ps | 0.0 ps | `u_turn_arb/priority_q_$_DFFE_PN1P__Q` to `owed_q_$_DFF_PN0__Q_11` |
 
-In `rz_mem_port`, 6,399 endpoints fail, with a total negative slack of -31.4 us.
-The worst paths are only six gates deep, but single gates take 2 to 4.5 ns
-because they drive hundreds of loads without buffers, so these paths need
-buffering before they say much about the RTL. The worst endpoint groups are
-`u_owt.tag_q`, `u_wbq.line_q`, the write data of the outstanding-write table's
-RAM, `u_owt.next_q` and the table's head, tail and drain counters, all between
--4.7 and -6.6 ns.
+Every figure comes from `make synth` with the units named in the table
+(`SYN_UNITS`), run one unit at a time while the machine was heavily loaded
+(load average 20 to 30 on 8 cores). The two bank instances `u_tag_stage` and
+`u_decide` first stopped at pin placement (too many ports for the die), and
+their OpenROAD step was rerun by hand with the fixed script on the same
+netlist. `rz_ctrl` and the two crossbar parts ran with an earlier state of
+the script that placed pins two tracks apart, which does not change their
+timing model. Every unit that finished meets 2.5 ns with this wire model, several
+with little room: the MSHR file has 9 ps, the exec stage 12 ps, the response
+queue 13 ps and the detector 48 ps. Note that `repair_design` builds long
+serial chains of slew buffers on high-fanout nets because all cells sit in
+one cluster, so a placed run should do better on those nets and worse on
+long wires.
 
-In `rz_xbar`, the total negative slack is -2,075 us. The run listed only its
-first 1,000 failing endpoints, all in the normal-lane crosspoint storage
-(`u_req_net.g_bank[*].u_bank.g_cu[*].u_normal.storage_q`), which ends paths
-from the CU request ports.
-
-In `rz_l1`, the worst path starts at the first pipeline stage's valid flop,
-which drives the issue queues of all eight banks without a buffer. Like the
-other units, it needs buffering before its figure says much about the RTL.
-
-These runs were made with `make synth` while the machine was shared and
-heavily loaded (load average 10 to 40 on 8 cores). `rz_l1` finished in 196 s
-on its second try. `rz_l2_bank` ran past a 35-minute limit
-(`SYN_TIMEOUT=2100`) in ABC on its second try. `rz_mem_port` and `rz_xbar` ran past 20
-minutes on the first try and finished on the second (1,183 s and 1,170 s).
+Two paths were fixed in the RTL (see `doc/synthesis.rst`). The L1 issue
+stage now registers only its pick and reads the flit in the next cycle, so
+the WCB and miss-table muxes no longer sit behind the bank arbiter. After
+`repair_design` the L1's worst slack went from -708.9 ps to -393.5 ps, but
+its `repair_timing` did not finish inside the 20-minute limit after the fix,
+so `rz_l1` has no final figure here. Its last complete run, before the fix,
+met with +0.4 ps. The outstanding-write table finds its lowest free slot
+with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
++501.9 ps.
 
 ## Known issues
 
@@ -229,10 +242,11 @@ minutes on the first try and finished on the second (1,183 s and 1,170 s).
   `equiv_simple` and `equiv_induct` through `dv/mutants/equiv.sh` rather than
   with eqy, which did not finish partitioning M003 in 20 minutes. M009's
   proof leaves the one signal the mutant changes unmatched.
-- `rz_l2_bank` has not been synthesized to the end, and `rz_l1`,
-  `rz_mem_port` and `rz_xbar` fail 2.5 ns before any buffering (see
-  Synthesis). No failing path has been fixed yet. Coverage and formal runs
-  are not set up yet.
+- The synthesis figures have no wire parasitics and time the crossbar and
+  the L2 bank in parts (see Synthesis). The whole `rz_l2_bank` does not fit
+  in Yosys in the memory we have, the bank's own glue logic is not timed,
+  and `rz_l1` has no final figure after its issue-stage fix. Coverage and
+  formal runs are not set up yet.
 - The throughput figures count accepted requests at the CU ports. Requests
   held in the L1's miss entries and WCB can make them overstate the banks'
   own rate by a few percent. With 2 CUs and 1 bank the crossbar offers a bank
