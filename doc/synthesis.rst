@@ -276,8 +276,10 @@ estimated wires exists.
 ``rz_l1`` has no final figure after the issue-stage fix, because its run
 went past the 20-minute limit in ``repair_timing``. The whole ``rz_l2_bank``
 does not fit in Yosys in the memory we have, the logic in ``rz_l2_bank.sv``
-itself and the small command arbiter ``u_cmd_arb`` are not timed, and no
-path is checked across two units or two bank instances.
+itself and the small command arbiter ``u_cmd_arb`` are not timed. In the
+crossbar, the send decode and the credit counters of ``rz_xbar_req_net`` and
+``rz_xbar_rsp_net`` lie outside the two timed parts. No path is checked
+across two units or two bank instances.
 
 Note that ``repair_design`` builds long serial chains of slew buffers on
 high-fanout nets, because all cells of the initial placement sit in one
