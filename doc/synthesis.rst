@@ -86,12 +86,12 @@ time limit is marked so.
      - 0.0
      - ``u_owt/valid_q_$_DFF_PN0__Q_3`` to ``u_owt/tag_q[27]_$_DFFE_PP__Q``
    * - ``rz_l1``
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - 208,320
+     - 28,307
+     - -118,507.4
+     - -1.1
+     - -1.1
+     - ``u_miss/state_q_$_DFF_PN0__Q_33`` to ``u_array/g_tag[3].u_tag_ram/memory_q[8]_$_DFFE_PP__Q_23``
    * - ``rz_xbar_req_bank``
      - 166,909
      - 24,725
@@ -214,10 +214,10 @@ fix keeps the unit's latency and its tests.
      - ``u_issue/g_queue[3].u_normal/read_ptr_q`` to ``u_miss/sent_q``
    * - ``rz_l1``
      - after the fix
-     - not finished
+     - 208,320
      - -118,507.4
-     - not finished
-     - 
+     - -1.1
+     - ``u_miss/state_q`` to ``u_array/g_tag[3].u_tag_ram/memory_q[8]``
    * - ``rz_mem_port``
      - before the fix
      - 39,679
@@ -237,10 +237,11 @@ which Yosys's own memory passes mapped the small memories. In that run
 endpoints, the worst of them a data bit of the issue stage's output
 register, and ``repair_timing`` closed it to +0.4 ps in about 13 minutes.
 After the fix, ``repair_design`` left -393.5 ps over 12,153 endpoints, the
-worst now in the L1 tag RAM's flops (``u_array/g_tag[0].u_tag_ram``), but
-``repair_timing`` did not finish inside the 20-minute limit, because
-synthesis alone took 795 s on a machine with a load average of about 25.
-So there is no final L1 figure after the fix yet.
+worst now in the L1 tag RAM's flops (``u_array/g_tag[0].u_tag_ram``). The
+``make synth`` run went past the 20-minute limit in ``repair_timing``,
+because synthesis alone took 795 s on a machine with a load average of about
+25, so the OpenROAD step was rerun by hand on the same netlist (375 s). It
+ends at -1.1 ps, a miss that remains.
 
 The slack before buffering moves by several nanoseconds between runs and
 says little, because single gates drive hundreds of loads there.
@@ -266,15 +267,16 @@ Outstanding-write table (``rz_mem_owt``)
 Open items
 ----------
 
-Every unit that finished meets 2.5 ns with this wire model, but several
+Every unit except ``rz_l1`` meets 2.5 ns with this wire model, but several
 have little room: the MSHR file (9 ps), the exec stage (12 ps), the response
 queue (13 ps) and the detector (48 ps). The decide stage is combinational, so
 its figure is a path from its ports to its ports and says nothing about the
 stages around it. These should be looked at again once a placed run with
 estimated wires exists.
 
-``rz_l1`` has no final figure after the issue-stage fix, because its run
-went past the 20-minute limit in ``repair_timing``. The whole ``rz_l2_bank``
+``rz_l1`` misses by 1.1 ps after the issue-stage fix, on the path from the
+miss table's state to the tag RAM's flops (``u_array/g_tag[3].u_tag_ram``),
+which has not been worked on. The whole ``rz_l2_bank``
 does not fit in Yosys in the memory we have, the logic in ``rz_l2_bank.sv``
 itself and the small command arbiter ``u_cmd_arb`` are not timed. In the
 crossbar, the send decode and the credit counters of ``rz_xbar_req_net`` and

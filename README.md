@@ -157,7 +157,7 @@ in `rz_l2_bank.sv` itself and the paths between the instances untimed.
 |---|---|---|---|---|---|---|---|
 | `rz_ctrl` | 3,984 | 0 | 421 | -247.7 ps | +1,078.7 ps | 0.0 ps | `apb_req_i[51]` to `event_count_q_$_DFF_PN0__Q_64` |
 | `rz_mem_port` | 40,292 | 3 | 5,684 | -8,777.4 ps | +501.9 ps | 0.0 ps | `u_owt/valid_q_$_DFF_PN0__Q_3` to `u_owt/tag_q[27]_$_DFFE_PP__Q` |
-| `rz_l1` | not finished | | | | | | |
+| `rz_l1` | 208,320 | 2 | 28,307 | -118,507.4 ps | -1.1 ps | -1.1 ps | `u_miss/state_q_$_DFF_PN0__Q_33` to `u_array/g_tag[3].u_tag_ram/memory_q[8]_$_DFFE_PP__Q_23` |
 | `rz_xbar_req_bank` | 166,909 | 0 | 24,725 | -30,451.5 ps | +801.4 ps | 0.0 ps | `u_arb_normal/priority_q_$_DFFE_PN1P__Q` to `offer_q_$_DFFE_PP__Q_387` |
 | `rz_xbar_rsp_cu` | 69,478 | 0 | 10,247 | -14,758.0 ps | +1,214.1 ps | 0.0 ps | `g_bank[0].u_xpoint/u_normal/count_q_$_DFFE_PN0P__Q_1` to `rsp_q_$_DFFE_PP__Q_431` |
 | `rz_l2_bank.u_tag_stage` | 14,594 | 0 | 1,754 | -23,012.0 ps | +1,270.9 ps | 0.0 ps | `t_req_q_$_DFFE_PP__Q_638` to `d_req_q_$_DFFE_PP__Q_307` |
@@ -180,7 +180,7 @@ Every figure comes from `make synth` with the units named in the table
 their OpenROAD step was rerun by hand with the fixed script on the same
 netlist. `rz_ctrl` and the two crossbar parts ran with an earlier state of
 the script that placed pins two tracks apart, which does not change their
-timing model. Every unit that finished meets 2.5 ns with this wire model, several
+timing model. Every unit except `rz_l1` meets 2.5 ns with this wire model, several
 with little room: the MSHR file has 9 ps, the exec stage 12 ps, the response
 queue 13 ps and the detector 48 ps. Note that `repair_design` builds long
 serial chains of slew buffers on high-fanout nets because all cells sit in
@@ -190,10 +190,14 @@ long wires.
 Two paths were fixed in the RTL (see `doc/synthesis.rst`). The L1 issue
 stage now registers only its pick and reads the flit in the next cycle, so
 the WCB and miss-table muxes no longer sit behind the bank arbiter. After
-`repair_design` the L1's worst slack went from -708.9 ps to -393.5 ps, but
-its `repair_timing` did not finish inside the 20-minute limit after the fix,
-so `rz_l1` has no final figure here. Its last complete run, before the fix,
-met with +0.4 ps. The outstanding-write table finds its lowest free slot
+`repair_design` the L1's worst slack went from -708.9 ps to -393.5 ps. Its
+`make synth` run then went past the 20-minute limit in `repair_timing`
+(synthesis alone took 795 s under the load), so the OpenROAD step was rerun
+by hand on the same netlist, in 375 s. That run ends at -1.1 ps in the L1
+tag RAM's flops (`u_miss/state_q` to `u_array/g_tag[3].u_tag_ram`), against
++0.4 ps before the fix, so `rz_l1` misses 2.5 ns by 1.1 ps with this wire
+model after two fixes to its paths (the issue stage here and the buffering
+and sizing of the flow). The outstanding-write table finds its lowest free slot
 with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
 +501.9 ps.
 
@@ -245,7 +249,8 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
 - The synthesis figures have no wire parasitics and time the crossbar and
   the L2 bank in parts (see Synthesis). The whole `rz_l2_bank` does not fit
   in Yosys in the memory we have, the bank's own glue logic is not timed,
-  and `rz_l1` has no final figure after its issue-stage fix. Coverage and
+  and `rz_l1` misses 2.5 ns by 1.1 ps (`u_miss/state_q` to the L1 tag RAM's
+  flops). Coverage and
   formal runs are not set up yet.
 - The throughput figures count accepted requests at the CU ports. Requests
   held in the L1's miss entries and WCB can make them overstate the banks'
