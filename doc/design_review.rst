@@ -135,9 +135,8 @@ Findings of the first review
      - Writes in the target list are still performed as a partial dirty line.
        Reads and atomics get the error. A partial line whose merged fill
        fails keeps its dirty bytes.
-     - ``dr15`` and ``merge_error`` (bank unit). ``err_axi_rd`` (top) is a
-       known failure until system scope writes the L2 back for its final
-       memory check
+     - ``dr15`` and ``merge_error`` (bank unit), ``err_axi_rd`` (top, a read
+       error with the final memory check)
    * - DR16
      - At a bank with full MSHRs, Y's load at its crosspoint head loses every
        freed MSHR to other CUs, and a drain line behind it waits without

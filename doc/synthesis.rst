@@ -25,9 +25,9 @@ Flow
    Yosys's memory optimisation stalls on the write-retire buffer's array.
 2. A RAM wrapper that holds more than 4,096 bits becomes a black box with the
    timing of the platform's fakeram macros (218 ps clock to output, 50 ps
-   setup and hold) and no area. This covers ``rz_ram_sp``, ``rz_ram_1r1w``
-   and the L2 data RAM ``rz_l2_data_ram``. The ASAP7 fakeram has no byte
-   write mask, so the data RAM's mask pins borrow the same timing.
+   setup and hold) and no area. Only ``rz_ram_sp`` and ``rz_ram_1r1w`` are
+   large enough, among them the L2 data halves and the bank's saved-line
+   RAM. Neither has a write mask, like the fakeram.
 3. OpenROAD reads the netlist with the ASAP7 LEFs and libraries, sets up a
    floorplan at 30% utilization and buffers every port. The cells get the
    global placer's initial placement only, which gives buffer trees a rough

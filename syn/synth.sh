@@ -42,7 +42,7 @@ fi
 
 # Large RAMs
 yosys -q -l "$out/rams.log" -p "read_slang -f $root/rtl/rz_scc.f --top $design --best-effort-hierarchy; \
-  $select_top; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2 rz_l2_data_ram*/t:\$mem_v2" > /dev/null
+  $select_top; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2" > /dev/null
 awk '/^module / { module = substr($2, 2) }
      /parameter .WIDTH / { width = $3 }
      /parameter .SIZE / { size = $3; if (size * width > 4096) print module, size, width }' \
@@ -78,7 +78,6 @@ index=0
     while (( (1 << abits) < size )); do abits=$((abits + 1)); done
     case $module in
       rz_ram_sp*) inputs="req_i we_i"; buses="addr_i:$abits wdata_i:$width" ;;
-      rz_l2_data_ram*) inputs="req_i we_i"; buses="addr_i:$abits byte_en_i:$((width / 8)) wdata_i:$width" ;;
       *) inputs="we_i re_i"; buses="waddr_i:$abits raddr_i:$abits wdata_i:$width" ;;
     esac
     echo "  cell ($cell) {"
@@ -86,9 +85,6 @@ index=0
     echo "    dont_touch : true;"
     echo "    dont_use : true;"
     echo "    type (${cell}_data) { base_type : array; data_type : bit; bit_width : $width; bit_from : $((width - 1)); bit_to : 0; downto : true; }"
-    if [[ $module == rz_l2_data_ram* ]]; then
-      echo "    type (${cell}_mask) { base_type : array; data_type : bit; bit_width : $((width / 8)); bit_from : $((width / 8 - 1)); bit_to : 0; downto : true; }"
-    fi
     echo "    type (${cell}_addr) { base_type : array; data_type : bit; bit_width : $abits; bit_from : $((abits - 1)); bit_to : 0; downto : true; }"
     echo "    pin (clk_i) { direction : input; capacitance : 5; clock : true; }"
     for pin in $inputs $buses; do
@@ -127,7 +123,6 @@ index=0
     while (( (1 << abits) < size )); do abits=$((abits + 1)); done
     case $module in
       rz_ram_sp*) pins="clk_i:1:INPUT req_i:1:INPUT we_i:1:INPUT addr_i:$abits:INPUT wdata_i:$width:INPUT" ;;
-      rz_l2_data_ram*) pins="clk_i:1:INPUT req_i:1:INPUT we_i:1:INPUT addr_i:$abits:INPUT byte_en_i:$((width / 8)):INPUT wdata_i:$width:INPUT" ;;
       *) pins="clk_i:1:INPUT we_i:1:INPUT re_i:1:INPUT waddr_i:$abits:INPUT raddr_i:$abits:INPUT wdata_i:$width:INPUT" ;;
     esac
     pins="$pins rdata_o:$width:OUTPUT"
