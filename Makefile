@@ -84,6 +84,7 @@ elab:
 -include dv/det/det.mk
 -include dv/l1/l1.mk
 -include dv/l2/l2.mk
+-include dv/l2/retire.mk
 -include dv/xbar/xbar.mk
 -include dv/mem/mem.mk
 -include dv/ctrl/ctrl.mk
@@ -99,12 +100,12 @@ lint: $(LINT_RESULTS) $(LINT_DET_RESULTS)
 # waiting behind the unit builds.
 build:
 	+@$(MAKE) --no-print-directory $(TB_OBJECTS)
-	+@$(MAKE) --no-print-directory $(TB_BINARIES) $(L2_BINARIES) $(L1_BINARIES) $(DET_BINARIES) \
+	+@$(MAKE) --no-print-directory $(TB_BINARIES) $(L2_BINARIES) $(RETIRE_BINARIES) $(L1_BINARIES) $(DET_BINARIES) \
 	  $(XBAR_BINARIES) $(MEM_BINARIES) $(CTRL_BINARIES) $(REFMODEL_TEST)
 
 # Each test target comes from a fragment under dv/. A fragment that is gone
 # must fail, not shrink the suite.
-TEST_TARGETS := test-top test-l2 test-l1 test-det test-mem test-xbar test-ctrl test-model
+TEST_TARGETS := test-top test-l2 test-retire test-l1 test-det test-mem test-xbar test-ctrl test-model
 test:
 	@rc=0; found=""; \
 	known=$$($(MAKE) -pRrq -j1 2>/dev/null | sed -n 's/^\(test-[a-z0-9]*\):.*/\1/p' | sort -u); \
