@@ -139,8 +139,10 @@ fragment's variables, for example `make test-l2 L2_TESTS=walk_flush` or
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
 binary with lint and elab beside the builds, then runs `make test` and
 `make mutants` side by side. It prints the time, CPU time and peak memory of each
-stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
-`read_slang` on the path.
+stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang, Yosys with
+`read_slang` and Icarus Verilog on the path. Icarus runs `make test-retire`, the
+write-retire buffer's testbench, because a four-state simulator shows an X
+that Verilator reads as zero.
 
 ## Synthesis
 
@@ -260,9 +262,15 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
   because the counters cannot be preset and a wrap takes 2^32 events (see the
   testbench notes). The detector's `full_row` unit test has not been run
   against a planted fault.
-- Mutants M019, M020, M022 and M028 survive their tests. M020 (the write-retire
-  buffer's forward of a pushed line) was killed by `smoke` before the fill
-  merge and survives it since, so it needs a new test. Five rows (M003, M006,
+- Mutants M022 and M028 survive their tests and are proven equivalent.
+  M019 (the write-retire buffer's count loop one index past the end) passes
+  every Verilator test, because Verilator reads the extra bit as zero. It is
+  killed by `make test-retire`, test `count`, which runs in Icarus Verilog,
+  where `count_o` becomes X. Icarus cannot parse the named assignment pattern
+  of `RzDefaultCfg` or the buffer's concurrent assertions, so that testbench
+  reads a copy of `rz_pkg` without `RzDefaultCfg` and is built with
+  `SYNTHESIS` defined, and the assertions are checked only in the bank
+  testbench under Verilator. Five rows (M003, M006,
   M009, M011, M033) were proved equivalent with Yosys's `equiv_make`,
   `equiv_simple` and `equiv_induct` through `dv/mutants/equiv.sh` rather than
   with eqy, which did not finish partitioning M003 in 20 minutes. M009's
