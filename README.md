@@ -139,8 +139,10 @@ fragment's variables, for example `make test-l2 L2_TESTS=walk_flush` or
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
 binary with lint and elab beside the builds, then runs `make test` and
 `make mutants` side by side. It prints the time, CPU time and peak memory of each
-stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang and Yosys with
-`read_slang` on the path.
+stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang, Yosys with
+`read_slang` and Icarus Verilog on the path. Icarus runs `make test-retire`, the
+write-retire buffer's testbench, because a four-state simulator shows an X
+that Verilator reads as zero.
 
 ## Synthesis
 
@@ -262,16 +264,20 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
   against two planted faults on copies of the promotion buffer (a row one
   entry short, and the age order reversed), and failed on both. Neither is a
   row of the mutant table.
-- Mutant M019 survives. It runs the write-retire buffer's count loop one
-  index past the end of its valid bits. Verilator reads that bit as zero, so
-  no simulation here can tell the mutant apart, and Yosys builds the
-  mutant's count as a constant X, so the equivalence proof comes out
-  different. It is neither killed nor proved, and it is not waived because
-  two rows (M024, M027) already are. M020 is killed by `retire_forward`, and
-  M022 and M028 are proved equivalent with `dv/mutants/equiv.sh`, leaving
-  the nets the mutant changes on purpose unmatched. Five earlier rows (M003,
-  M006, M009, M011, M033) were proved with the same script rather than with
-  eqy, which did not finish partitioning M003 in 20 minutes.
+- Mutant M019 (the write-retire buffer's count loop one index past the end)
+  passes every Verilator test, because Verilator reads the extra bit as zero.
+  It is killed by `make test-retire`, test `count`, which runs in Icarus
+  Verilog, where `count_o` becomes X. Icarus cannot parse the named
+  assignment pattern of `RzDefaultCfg` or the buffer's concurrent assertions,
+  so that testbench reads a copy of `rz_pkg` without `RzDefaultCfg` and is
+  built with `SYNTHESIS` defined, and the assertions are checked only in the
+  bank testbench under Verilator. M022 and M028 survive their tests and are
+  proved equivalent with `dv/mutants/equiv.sh`, leaving the nets the mutant
+  changes on purpose unmatched; both proofs were run again on this tree
+  (912 s and 214 s). Five earlier rows (M003, M006, M009, M011, M033) were
+  proved with the same script rather than with eqy, which did not finish
+  partitioning M003 in 20 minutes. M009's proof leaves the one signal the
+  mutant changes unmatched.
 - The synthesis figures have no wire parasitics and time the crossbar and
   the L2 bank in parts (see Synthesis). The whole `rz_l2_bank` does not fit
   in Yosys in the memory we have, the bank's own glue logic is not timed,
