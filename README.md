@@ -80,19 +80,20 @@ not changed since. The reference model's search figure comes from a run of
 |---|---|---|---|
 | L1 miss that hits in the L2, no other traffic, 16x8 | at most 20 cycles | 13 cycles | `make latency` |
 | L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.5% (7.96 per cycle) | `make test-top`, test `l2_hit_random` |
-| same with 30% stores | at least 85% | 98.8% (7.90 per cycle), run on its own after aged and high-water lines moved to the reserved lane (92.3% before) | `make test-top`, test `l2_hit_random` |
-| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.3%, and 92.1% with 30% stores, run on its own after aged and high-water lines moved to the reserved lane (87.0% before) | `make test-top`, test `dr11_throughput` |
+| same with 30% stores | at least 85% | 98.8% (7.90 per cycle), against 92.3% before aged and high-water WCB lines moved to the reserved lane | `make test-top`, test `l2_hit_random` |
+| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.3%, and 92.1% with 30% stores (87.0% before the reserved-lane change) | `make test-top`, test `dr11_throughput` |
 | Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 27 to 34 cycles over four rounds, 63 to 64 reads outstanding (run on its own, not in the CI run) | `make test-top`, test `promo_drain_mshr_full` |
+| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 27 to 34 cycles over four rounds, 63 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
 | Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
-| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 228 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
+| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 249 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
 | Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 124 cycles | `make test-l2`, test `walk_starve` |
+| same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 861 cycles | `make test-l2`, test `walk_way_reuse` |
 | System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,536 cycles) | `make test-l2`, test `sys_starve` |
-| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 2,980 and 3,218 cycles | `make test-top`, test `maint_traffic` |
+| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 3,402 and 3,161 cycles | `make test-top`, test `maint_traffic` |
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
@@ -273,7 +274,7 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
   built with `SYNTHESIS` defined, and the assertions are checked only in the
   bank testbench under Verilator. M022 and M028 survive their tests and are
   proved equivalent with `dv/mutants/equiv.sh`, leaving the nets the mutant
-  changes on purpose unmatched; both proofs were run again on this tree
+  changes on purpose unmatched. Both proofs were run again on this tree
   (912 s and 214 s). Five earlier rows (M003, M006, M009, M011, M033) were
   proved with the same script rather than with eqy, which did not finish
   partitioning M003 in 20 minutes. M009's proof leaves the one signal the
