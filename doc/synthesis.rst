@@ -128,19 +128,19 @@ time limit is marked so.
      - 0.0
      - ``dirty_write_i`` to ``m_dirty_row_q_$_DFFE_PP__Q_73``
    * - ``rz_l2_bank.u_exec_stage``
-     - 22,468
-     - 2,546
-     - -5,633.0
-     - +11.8
+     - 24,219
+     - 2,722
+     - -10,696.4
+     - +9.7
      - 0.0
-     - ``a_req_q_$_DFFE_PP__Q_589`` to ``a_line_q_$_DFFE_PP__Q_448``
+     - ``a_req_q_$_DFFE_PP__Q_589`` to ``m_line_o[447]``
    * - ``rz_l2_bank.u_data``
-     - 49,485
-     - 5,986
-     - -23,459.1
-     - +936.0
+     - 56,188
+     - 7,070
+     - -21,790.3
+     - +1,036.3
      - 0.0
-     - ``read_i`` to ``g_sub[0].g_half[0].u_ram``
+     - ``read_i`` to ``g_sub[2].g_half[1].u_ram``
    * - ``rz_l2_bank.u_mshr``
      - 57,147
      - 7,842

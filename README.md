@@ -175,8 +175,8 @@ in `rz_l2_bank.sv` itself and the paths between the instances untimed.
 | `rz_l2_bank.u_tag_stage` | 14,594 | 0 | 1,754 | -23,012.0 ps | +1,270.9 ps | 0.0 ps | `t_req_q_$_DFFE_PP__Q_638` to `d_req_q_$_DFFE_PP__Q_307` |
 | `rz_l2_bank.u_decide` | 7,172 | 0 | 669 | -2,797.7 ps | +707.1 ps | 0.0 ps | `req_i[623]` to `line_state_o[1]` |
 | `rz_l2_bank.u_row_stage` | 15,120 | 0 | 2,035 | -13,667.9 ps | +1,555.1 ps | 0.0 ps | `dirty_write_i` to `m_dirty_row_q_$_DFFE_PP__Q_73` |
-| `rz_l2_bank.u_exec_stage` | 22,468 | 0 | 2,546 | -5,633.0 ps | +11.8 ps | 0.0 ps | `a_req_q_$_DFFE_PP__Q_589` to `a_line_q_$_DFFE_PP__Q_448` |
-| `rz_l2_bank.u_data` | 49,485 | 8 | 5,986 | -23,459.1 ps | +936.0 ps | 0.0 ps | `read_i` to `g_sub[0].g_half[0].u_ram` |
+| `rz_l2_bank.u_exec_stage` | 24,219 | 0 | 2,722 | -10,696.4 ps | +9.7 ps | 0.0 ps | `a_req_q_$_DFFE_PP__Q_589` to `m_line_o[447]` |
+| `rz_l2_bank.u_data` | 56,188 | 9 | 7,070 | -21,790.3 ps | +1,036.3 ps | 0.0 ps | `read_i` to `g_sub[2].g_half[1].u_ram` |
 | `rz_l2_bank.u_mshr` | 57,147 | 1 | 7,842 | -24,271.8 ps | +9.3 ps | 0.0 ps | `u_ready_fifo/read_ptr_q_$_DFFE_PN0P__Q_2` to `u_ready_fifo/storage_q[10]_$_DFFE_PP__Q_2` |
 | `rz_l2_bank.u_detector` | 88,534 | 0 | 12,075 | -41,728.9 ps | +48.4 ps | 0.0 ps | `d_copy_q_$_DFFE_PN0P__Q_97` to `u_promo/fresh_q_$_DFF_PN0__Q_798` |
 | `rz_l2_bank.u_walk` | 5,817 | 0 | 671 | -4,600.3 ps | +1,758.3 ps | 0.0 ps | `state_q_$_DFFE_PN0P__Q_1` to `left_q_$_DFF_PN0__Q_2` |
