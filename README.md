@@ -99,7 +99,7 @@ not changed since. The reference model's search figure comes from a run of
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
 | Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
-| `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 11 minutes (660 s) | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 10 minutes (603 s) | `bash .ci/run` |
 
 ## Using it
 
@@ -215,12 +215,13 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
 
 ## Known issues
 
-- `bash .ci/run` misses its aim of ten minutes on 8 cores. The last run on
-  a clean clone of this tree took 660 s: builds, lint and elab side by side
-  407 s, then tests (253 s) and mutants (247 s) side by side. Elab is now the
+- `bash .ci/run` misses its aim of ten minutes on 8 cores by a few seconds.
+  The last run on a clean clone of this tree took 603 s: builds, lint and
+  elab side by side 367 s, then tests (236 s) and mutants (219 s) side by
+  side. The run before it, on the same RTL and tests, took 660 s. Elab is the
   long pole, with Yosys flattening and checking the 16x8 design on one core
-  for about 400 s, just ahead of the 16x8 top-level build (394 s). The run
-  used about 4,900 s of CPU, so a 2-core machine needs at least 41 minutes.
+  for about 370 s, just ahead of the 16x8 top-level build (360 s). The run
+  used about 4,500 s of CPU, so a 2-core machine needs at least 37 minutes.
   That is an estimate from the CPU time, not a run.
 - A WCB line whose own line still has a normal-lane request out is given up
   on the normal lane, so a drain that snapshots it can still wait behind the
