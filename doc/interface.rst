@@ -553,17 +553,17 @@ is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` give
      - [0] ``AXI_RD``, [1] ``AXI_WR``, [2] ``ATOMIC``
    * - 0x030
      - ``EVT_PROMOTIONS``
-     - RO
+     - RW
      - 0
      - acquires whose response waited on a drain
    * - 0x034
      - ``EVT_DRAIN_CMDS``
-     - RO
+     - RW
      - 0
      - drain commands sent to the L1s
    * - 0x038
      - ``EVT_DET_EVICTIONS``
-     - RO
+     - RW
      - 0
      - detector entries with pending CUs that were evicted
    * - 0x03C
@@ -626,11 +626,18 @@ Event counters
 ~~~~~~~~~~~~~~
 
 The three ``EVT_`` registers count events of the detector slices summed over
-the banks. They are 32 bits wide and wrap to zero. Writes to them are
-ignored. Writing a one to a bit of ``EVT_CLEAR`` (with ``PSTRB[0]`` high)
-sets that counter to zero. An event reaches its counter two cycles after it
-happens, so events in the access phase of the clear and in the cycle before
-it are counted after the clear.
+the banks. They are 32 bits wide and wrap to zero, so a counter at
+0xFFFFFFFF that sees two events reads 0x00000001. A write presets the bytes
+selected by ``PSTRB`` and leaves the others, which lets software start a
+counter near the wrap. Writing a one to a bit of ``EVT_CLEAR`` (with
+``PSTRB[0]`` high) sets that counter to zero.
+
+An event reaches its counter two cycles after it happens. Events that reach
+the counter at the edge that ends the access phase of a write or a clear
+(those of the setup phase) are added to the written value or to zero, and
+events of the access phase are counted at the next edge. No event is lost to
+a write. For example, a write of 0xFFFFFFFE while three events happen in its
+setup phase leaves 0x00000001.
 
 Reset
 -----

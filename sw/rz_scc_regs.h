@@ -116,8 +116,10 @@
 #define RZ_SCC_IRQ_ENABLE_AMO_ERR_SHIFT 2u
 #define RZ_SCC_IRQ_ENABLE_AMO_ERR_MASK  0x00000004u
 
-/* EVT_PROMOTIONS, EVT_DRAIN_CMDS and EVT_DET_EVICTIONS are read-only
- * 32-bit counters that wrap. A one in EVT_CLEAR sets its counter to zero. */
+/* EVT_PROMOTIONS, EVT_DRAIN_CMDS and EVT_DET_EVICTIONS are 32-bit counters
+ * that wrap. A write presets the bytes under PSTRB, and events that reach the
+ * counter in the same cycle are added to the written value. A one in
+ * EVT_CLEAR sets its counter to zero. */
 #define RZ_SCC_EVT_CLEAR_PROMOTIONS_SHIFT    0u
 #define RZ_SCC_EVT_CLEAR_PROMOTIONS_MASK     0x00000001u
 #define RZ_SCC_EVT_CLEAR_DRAIN_CMDS_SHIFT    1u

@@ -37,6 +37,7 @@ typedef struct {
   uint32_t flush_done; /* L1 flush-done pulses, same cycle */
   uint32_t bank_done;  /* bank maintenance-done pulses, same cycle */
   uint32_t events[NUM_EVENTS];
+  int early; /* events pulsed in the setup cycle, so they meet the write at the counter */
 } op_t;
 
 /* Model state */
@@ -131,6 +132,12 @@ static int mapped(uint32_t addr) {
   }
 }
 
+static uint32_t event_offset(int e) {
+  static const uint32_t offsets[NUM_EVENTS] = {
+      RZ_SCC_EVT_PROMOTIONS_OFFSET, RZ_SCC_EVT_DRAIN_CMDS_OFFSET, RZ_SCC_EVT_DET_EVICTIONS_OFFSET};
+  return offsets[e];
+}
+
 static uint32_t byte_mask(uint32_t strb) {
   uint32_t mask = 0;
   for (int byte = 0; byte < 4; byte++) {
@@ -203,6 +210,9 @@ static void model_apply(const op_t *op) {
     if (op->addr == RZ_SCC_ERR_PORT_OFFSET) err_port &= ~(op->data & mask);
     if (op->addr == RZ_SCC_ERR_CU_OFFSET) err_cu &= ~(op->data & mask);
     if (op->addr == RZ_SCC_EVT_CLEAR_OFFSET && (op->strb & 1u)) event_clear = op->data & 7u;
+    for (int e = 0; e < NUM_EVENTS; e++) {
+      if (op->addr == event_offset(e)) counters[e] = (counters[e] & ~mask) | (op->data & mask);
+    }
     if (op->addr == RZ_SCC_WCB_CTRL_OFFSET) {
       mask &= RZ_SCC_WCB_CTRL_HIGH_WATER_MASK | RZ_SCC_WCB_CTRL_AGE_LIMIT_MASK;
       wcb_ctrl = (wcb_ctrl & ~mask) | (op->data & mask);
@@ -262,7 +272,8 @@ static void model_apply(const op_t *op) {
     }
   }
 
-  /* Event counters wrap, a clear drops the old count only */
+  /* Event counters wrap. A clear or a preset replaces the old count only, and
+   * events that reach the counter with it are added on top. */
   for (int e = 0; e < NUM_EVENTS; e++) {
     if (event_clear & (1u << e)) counters[e] = 0;
     counters[e] += ones(op->events[e]);
@@ -281,6 +292,7 @@ static op_t make(int kind, uint32_t addr, uint32_t data, uint32_t strb, uint32_t
   op.flush_done = 0;
   op.bank_done = 0;
   for (int e = 0; e < NUM_EVENTS; e++) op.events[e] = 0;
+  op.early = 0;
   return op;
 }
 
@@ -291,6 +303,11 @@ static op_t with_pulses(op_t op, uint32_t flush_done, uint32_t bank_done, uint32
   op.events[EVT_PROMOTION] = promotions;
   op.events[EVT_DRAIN] = drains;
   op.events[EVT_EVICT] = evictions;
+  return op;
+}
+
+static op_t with_early(op_t op) {
+  op.early = 1;
   return op;
 }
 
@@ -305,6 +322,7 @@ static op_t with_pulses(op_t op, uint32_t flush_done, uint32_t bank_done, uint32
 #define L1_DONE(m) with_pulses(ERR(0), (m), 0, 0, 0, 0)
 #define BANK_DONE(m) with_pulses(ERR(0), 0, (m), 0, 0, 0)
 #define EVENTS(p, d, e) with_pulses(ERR(0), 0, 0, (p), (d), (e))
+#define EARLY(op) with_early(op)
 #define RESET_MID(a, d) make(OP_RESET_MID, (a), (d), 0xF, 1, 0)
 #define MAINT RZ_SCC_MAINT_CMD_OFFSET
 #define FLUSH RZ_SCC_MAINT_CMD_FLUSH_MASK
@@ -345,6 +363,16 @@ static const op_t directed[] = {
     with_pulses(WR(RZ_SCC_EVT_CLEAR_OFFSET, 7), 0, 0, 0x3, 0x1, 0x80),
     RD(RZ_SCC_EVT_PROMOTIONS_OFFSET), RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET),
     RD(RZ_SCC_EVT_DET_EVICTIONS_OFFSET), WR(RZ_SCC_EVT_CLEAR_OFFSET, 7),
+    /* Presets, by byte, refused, and with events meeting the write at the counter */
+    WR(RZ_SCC_EVT_PROMOTIONS_OFFSET, 0xFFFFFFFE), EVENTS(0x07, 0, 0), RD(RZ_SCC_EVT_PROMOTIONS_OFFSET),
+    WRS(RZ_SCC_EVT_DRAIN_CMDS_OFFSET, 0xA5C3B4D2, 0x5), RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET),
+    WRS(RZ_SCC_EVT_DRAIN_CMDS_OFFSET, 0x12345678, 0xA), RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET),
+    WRU(RZ_SCC_EVT_DET_EVICTIONS_OFFSET, 0x55), RD(RZ_SCC_EVT_DET_EVICTIONS_OFFSET),
+    EARLY(with_pulses(WR(RZ_SCC_EVT_DET_EVICTIONS_OFFSET, 0xFFFFFFFD), 0, 0, 0x1, 0x3, 0xF)),
+    RD(RZ_SCC_EVT_DET_EVICTIONS_OFFSET), RD(RZ_SCC_EVT_PROMOTIONS_OFFSET),
+    with_pulses(WR(RZ_SCC_EVT_DRAIN_CMDS_OFFSET, 0xFFFFFFFF), 0, 0, 0, 0x81, 0),
+    RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET), EARLY(with_pulses(WR(RZ_SCC_EVT_CLEAR_OFFSET, 1), 0, 0, 0x3, 0, 0)),
+    RD(RZ_SCC_EVT_PROMOTIONS_OFFSET), WR(RZ_SCC_EVT_CLEAR_OFFSET, 7),
     /* Per-port and per-CU error bits */
     ERR(SRC_RD(2)), RD(RZ_SCC_ERR_PORT_OFFSET), ERR(SRC_WR(1) | SRC_AMO(5) | SRC_AMO(0)),
     RD(RZ_SCC_ERR_PORT_OFFSET), RD(RZ_SCC_ERR_CU_OFFSET), WRS(RZ_SCC_ERR_PORT_OFFSET, 0xFFFF, 0x1),
@@ -436,12 +464,14 @@ static op_t add_random_pulses(op_t op) {
   for (int e = 0; e < NUM_EVENTS; e++) {
     if (next_random() % 10u < 3u) op.events[e] = next_random() & ALL_BANKS;
   }
+  op.early = (op.kind != OP_ERROR) && (next_random() % 4u == 0);
   return op;
 }
 
 /* Next operation for the testbench. Returns 0 when the list is done. */
 int rz_ctrl_next(int *kind, int *addr, int *data, int *strb, int *prot, int *sources,
-                 int *flush_done, int *bank_done, int *promotions, int *drains, int *evictions) {
+                 int *flush_done, int *bank_done, int *promotions, int *drains, int *evictions,
+                 int *early) {
   if (step < NUM_DIRECTED) {
     pending = directed[step];
   } else if (random_left > 0) {
@@ -462,6 +492,7 @@ int rz_ctrl_next(int *kind, int *addr, int *data, int *strb, int *prot, int *sou
   *promotions = (int)pending.events[EVT_PROMOTION];
   *drains = (int)pending.events[EVT_DRAIN];
   *evictions = (int)pending.events[EVT_EVICT];
+  *early = pending.early;
   return 1;
 }
 

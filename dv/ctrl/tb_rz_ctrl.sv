@@ -27,7 +27,8 @@ module tb_rz_ctrl;
     output int bank_done,
     output int promotions,
     output int drains,
-    output int evictions
+    output int evictions,
+    output int early
   );
   import "DPI-C" function void rz_ctrl_result(
     input int rdata,
@@ -152,8 +153,10 @@ module tb_rz_ctrl;
     end
   endtask
 
+  // Early events are pulsed in the setup cycle, so they reach their counter at
+  // the edge that ends the access phase
   task automatic apb_access(int kind, int addr, int data, int strb, int prot, int sources,
-                            int pulses[5], output int rdata, output int slverr,
+                            int pulses[5], int early, output int rdata, output int slverr,
                             output int waits);
     // Setup phase
     apb_req.psel = 1'b1;
@@ -163,12 +166,14 @@ module tb_rz_ctrl;
     apb_req.pwdata = data;
     apb_req.pstrb = (kind == OpWrite) ? 4'(strb) : 4'b0000;
     apb_req.pprot = 3'(prot);
+    if (early != 0) set_pulses(0, 0, pulses[2], pulses[3], pulses[4]);
     @(posedge clk);
     #1;
     // Access phase, with the errors of this operation
     apb_req.penable = 1'b1;
     set_errors(sources);
-    set_pulses(pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]);
+    if (early != 0) set_pulses(pulses[0], pulses[1], 0, 0, 0);
+    else set_pulses(pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]);
     waits = 0;
     #3;
     while (!apb_rsp.pready && waits < 8) begin
@@ -222,6 +227,7 @@ module tb_rz_ctrl;
     int slverr;
     int waits;
     int pulses[5];
+    int early;
 
     apb_req = '0;
     set_errors(0);
@@ -232,14 +238,25 @@ module tb_rz_ctrl;
     #1 rst_n = 1'b1;
 
     while (rz_ctrl_next(
-        kind, addr, data, strb, prot, sources, pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]
+        kind,
+        addr,
+        data,
+        strb,
+        prot,
+        sources,
+        pulses[0],
+        pulses[1],
+        pulses[2],
+        pulses[3],
+        pulses[4],
+        early
     ) != 0) begin
       rdata  = 0;
       slverr = 0;
       waits  = 0;
       case (kind)
         OpRead, OpWrite:
-        apb_access(kind, addr, data, strb, prot, sources, pulses, rdata, slverr, waits);
+        apb_access(kind, addr, data, strb, prot, sources, pulses, early, rdata, slverr, waits);
         OpError: begin
           set_errors(sources);
           set_pulses(pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]);

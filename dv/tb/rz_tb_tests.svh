@@ -161,6 +161,7 @@ class rz_tb_tests;
         bit found;
         promo_dispatch(name, found);
         if (!found) wg_dispatch(name, found);
+        if (!found) evt_dispatch(name, found);
         if (!found) env.fail_now($sformatf("unknown test %s", name));
       end
     endcase
@@ -293,7 +294,7 @@ class rz_tb_tests;
     // Writes to read-only registers are ignored without an error
     foreach (names[i]) begin
       if (names[i] inside {"WCB_CTRL", "IRQ_ENABLE", "ERR_STATUS", "MAINT_CMD", "ERR_PORT",
-                           "ERR_CU", "EVT_CLEAR"})
+                           "ERR_CU", "EVT_CLEAR", "EVT_PROMOTIONS", "EVT_DRAIN_CMDS", "EVT_DET_EVICTIONS"})
         continue;
       env.apb.write(reg_offset(names[i]), 32'hFFFF_FFFF, slverr);
       if (slverr) tb_error($sformatf("write to read-only %s answered PSLVERR", names[i]));
@@ -846,4 +847,5 @@ class rz_tb_tests;
 `include "rz_tb_sys.svh"
 `include "rz_tb_promo.svh"
 `include "rz_tb_wg.svh"
+`include "rz_tb_evt.svh"
 endclass

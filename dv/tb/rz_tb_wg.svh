@@ -385,13 +385,14 @@
     access(x, 0, acquire_load(RZ_SCOPE_AGENT, bank_line(base, 1, 5)), 0);
     evt_expect(want, "acquires that need no drain");
 
-    // Writes to the counters are ignored, and so is a clear without PSTRB[0]
+    // Writes preset the counters, and a clear without PSTRB[0] is ignored
     env.apb.write(reg_offset("EVT_PROMOTIONS"), 32'hFFFF_FFFF, slverr);
     if (slverr) tb_error("write to EVT_PROMOTIONS answered PSLVERR");
     env.apb.write(reg_offset("EVT_DRAIN_CMDS"), 32'h0, slverr);
     if (slverr) tb_error("write to EVT_DRAIN_CMDS answered PSLVERR");
     env.apb.write(reg_offset("EVT_DET_EVICTIONS"), 32'h0, slverr);
     if (slverr) tb_error("write to EVT_DET_EVICTIONS answered PSLVERR");
+    want = '{32'hFFFF_FFFF, 0, 0};
     reg_write("EVT_CLEAR", 32'h7, 4'hE);
     evt_expect(want, "writes to the counters and a clear without PSTRB[0]");
 

@@ -4,7 +4,8 @@
 // atomic error with its address and source and raises irq_o when enabled.
 // It also sequences the maintenance command (every L1 drains its WCB, then
 // every bank runs a full walk that ends on its memory-port drain) and sums
-// the detector events of all banks into three wrapping counters.
+// the detector events of all banks into three wrapping counters that
+// software can preset.
 module rz_ctrl
   import rz_pkg::*;
 #(
@@ -103,6 +104,11 @@ module rz_ctrl
   localparam int unsigned EventPromotion = 0;
   localparam int unsigned EventDrain = 1;
   localparam int unsigned EventEvict = 2;
+  localparam logic [ApbAddrW-1:0] EventOffset[NumEvents] = '{
+      EventPromotionOffset,
+      EventDrainOffset,
+      EventEvictOffset
+  };
 
   typedef enum logic [1:0] {
     MaintIdle,
@@ -156,6 +162,7 @@ module rz_ctrl
   logic         [  NumBanks-1:0] event_q            [ NumEvents];
   logic         [          31:0] event_count_q      [ NumEvents];
   logic         [ NumEvents-1:0] event_clear;
+  logic         [          31:0] event_base         [ NumEvents];
 
   function automatic logic [EventCountW-1:0] ones(logic [NumBanks-1:0] pulses);
     logic [EventCountW-1:0] count;
@@ -403,6 +410,19 @@ module rz_ctrl
     end
   end
 
+  // A write presets the bytes under PSTRB, and the events that reach the
+  // counter in the same cycle are added on top, so none is lost.
+  always_comb begin
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      event_base[e] = event_clear[e] ? 32'd0 : event_count_q[e];
+      if (write_ok && (apb_req_i.paddr == EventOffset[e])) begin
+        for (int unsigned b = 0; b < 4; b++) begin
+          if (apb_req_i.pstrb[b]) event_base[e][8*b+:8] = apb_req_i.pwdata[8*b+:8];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned e = 0; e < NumEvents; e++) begin
@@ -414,7 +434,7 @@ module rz_ctrl
       event_q[EventDrain]     <= event_drain_cmd_i;
       event_q[EventEvict]     <= event_evict_pending_i;
       for (int unsigned e = 0; e < NumEvents; e++) begin
-        event_count_q[e] <= (event_clear[e] ? 32'd0 : event_count_q[e]) + 32'(ones(event_q[e]));
+        event_count_q[e] <= event_base[e] + 32'(ones(event_q[e]));
       end
     end
   end
