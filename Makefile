@@ -33,7 +33,7 @@ ELAB_BUILD := 16x8x256
 # A test run leaves a .result file that holds its one PASS, KNOWN or FAIL line
 report = cat $(1); ! grep -q '^FAIL' $(1)
 
-.PHONY: all build lint elab test mutants clean FORCE
+.PHONY: all build lint elab test formal mutants clean FORCE
 
 all: lint elab test
 
@@ -90,6 +90,7 @@ elab:
 -include dv/ctrl/ctrl.mk
 -include dv/tb/tb.mk
 -include dv/murphi/model.mk
+-include dv/formal/formal.mk
 -include syn/syn.mk
 
 lint: $(LINT_RESULTS) $(LINT_DET_RESULTS)
@@ -118,6 +119,11 @@ test:
 	done; \
 	$(MAKE) --no-print-directory -k $$found || rc=1; \
 	exit $$rc
+
+# Formal property sets. A fragment that is gone must fail, not pass empty.
+formal: $(FORMAL_RESULTS)
+	@if [ -z "$^" ]; then echo "FAIL formal (dv/formal/formal.mk missing)"; exit 1; fi
+	@$(call report,$^)
 
 # Deliberate one-line faults, each applied to a copy of the tree and run
 # against the one test its row names. Rows settled by a proof or a waiver are

@@ -11,6 +11,7 @@ DET_SEEDS := 1 2 3
 DET_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_ram_1r1w.sv \
   $(shell cat $(CURDIR)/rtl/det/rz_det.f))
 DET_TB := $(CURDIR)/dv/det/tb_rz_scope_detector.sv
+DET_TB += $(CURDIR)/dv/formal/rz_det_props.sv
 DET_TB_INC := $(CURDIR)/dv/det/tb_rz_scope_detector_tests.svh
 
 # Directed tests run on the builds with four CUs or more, random traffic on all

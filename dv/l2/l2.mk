@@ -7,6 +7,7 @@ L2_COMMON := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv \
 L2_RTL := $(L2_COMMON) $(addprefix $(CURDIR)/,$(shell cat $(CURDIR)/rtl/det/rz_det.f) \
   $(shell cat $(CURDIR)/rtl/l2/rz_l2.f))
 L2_TB := $(CURDIR)/dv/l2/tb_rz_l2_bank.sv
+L2_TB += $(CURDIR)/dv/formal/rz_l2_mshr_props.sv $(CURDIR)/dv/formal/rz_l2_tags_props.sv
 L2_SEED ?= 1
 L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full mshr_idle mshr_owed atomic_rate latency throughput random \
   random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race walk_starve sys_starve \

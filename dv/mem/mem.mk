@@ -4,6 +4,7 @@ MEM_BUILD := $(CURDIR)/build/mem
 MEM_SRC := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv \
   rtl/common/rz_rr_arb.sv rtl/common/rz_ram_1r1w.sv $(shell cat $(CURDIR)/rtl/mem/rz_mem.f) \
   dv/mem/tb_rz_mem_port.sv)
+MEM_SRC += $(CURDIR)/dv/formal/rz_mem_props.sv
 MEM_SEED ?= 1
 
 # Builds are named banks-per-port x wbq_depth. A one-bank port has only 64

@@ -7,6 +7,7 @@ XBAR_SEED := 7
 XBAR_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv rtl/common/rz_rr_arb.sv \
   $(shell cat $(CURDIR)/rtl/xbar/rz_xbar.f))
 XBAR_TB := $(CURDIR)/dv/xbar/rz_xbar_tb.sv
+XBAR_TB += $(CURDIR)/dv/formal/rz_xbar_props.sv
 
 XBAR_BINARIES := $(foreach b,$(XBAR_BUILDS),$(XBAR_DIR)/$(b)/Vrz_xbar_tb)
 xbar_results = $(foreach t,$(XBAR_TESTS),$(XBAR_DIR)/$(1)/$(t).$(XBAR_SEED).result)

@@ -1,0 +1,138 @@
+// Formal harness of rz_xbar: legal CUs and banks around the crossbar
+module rz_xbar_formal
+  import rz_pkg::*;
+#(
+    parameter int unsigned NumCu = 2,
+    parameter int unsigned NumBanks = 2,
+    parameter int unsigned XbarDepth = 2,
+    localparam int unsigned BankW = rz_clog2(NumBanks)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic     [   NumCu-1:0] cu_req_valid_i,
+    input rz_xreq_t                cu_req_i         [NumCu],
+    input logic     [   BankW-1:0] cu_req_bank_i    [NumCu],
+    input rz_lane_e                cu_req_lane_i    [NumCu],
+    input logic     [NumBanks-1:0] bank_req_ready_i,
+    input logic     [NumBanks-1:0] bank_done_valid_i,
+    input logic     [   CuIdW-1:0] bank_done_cu_i   [NumBanks],
+    input rz_lane_e                bank_done_lane_i [NumBanks],
+    input logic     [NumBanks-1:0] bank_done_retry_i,
+    input logic     [NumBanks-1:0] bank_rsp_valid_i,
+    input rz_xrsp_t                bank_rsp_i       [NumBanks],
+    input logic     [   CuIdW-1:0] bank_rsp_cu_i    [NumBanks],
+    input rz_lane_e                bank_rsp_lane_i  [NumBanks]
+);
+
+  localparam rz_cfg_t Cfg = '{
+      num_cu: NumCu,
+      num_banks: NumBanks,
+      det_entries: RzDefaultCfg.det_entries,
+      sync_slots: RzDefaultCfg.sync_slots,
+      xbar_depth: XbarDepth,
+      wbq_depth: RzDefaultCfg.wbq_depth,
+      addr_w: RzDefaultCfg.addr_w
+  };
+
+  logic [NumBanks-1:0] cu_req_credit_normal  [NumCu];
+  logic [NumBanks-1:0] cu_req_credit_reserved[NumCu];
+  logic [NumBanks-1:0] bank_req_valid;
+  rz_xreq_t            bank_req              [NumBanks];
+  rz_lane_e            bank_req_lane         [NumBanks];
+  logic [   NumCu-1:0] bank_rsp_credit_normal  [NumBanks];
+  logic [   NumCu-1:0] bank_rsp_credit_reserved[NumBanks];
+  logic [   NumCu-1:0] cu_rsp_valid;
+  rz_xrsp_t            cu_rsp                  [NumCu];
+
+  rz_xbar #(
+      .Cfg(Cfg)
+  ) u_xbar (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cu_req_valid_i            (cu_req_valid_i),
+      .cu_req_i                  (cu_req_i),
+      .cu_req_bank_i             (cu_req_bank_i),
+      .cu_req_lane_i             (cu_req_lane_i),
+      .cu_req_credit_normal_o    (cu_req_credit_normal),
+      .cu_req_credit_reserved_o  (cu_req_credit_reserved),
+      .bank_req_valid_o          (bank_req_valid),
+      .bank_req_ready_i          (bank_req_ready_i),
+      .bank_req_o                (bank_req),
+      .bank_req_lane_o           (bank_req_lane),
+      .bank_done_valid_i         (bank_done_valid_i),
+      .bank_done_cu_i            (bank_done_cu_i),
+      .bank_done_lane_i          (bank_done_lane_i),
+      .bank_done_retry_i         (bank_done_retry_i),
+      .bank_rsp_valid_i          (bank_rsp_valid_i),
+      .bank_rsp_i                (bank_rsp_i),
+      .bank_rsp_cu_i             (bank_rsp_cu_i),
+      .bank_rsp_lane_i           (bank_rsp_lane_i),
+      .bank_rsp_credit_normal_o  (bank_rsp_credit_normal),
+      .bank_rsp_credit_reserved_o(bank_rsp_credit_reserved),
+      .cu_rsp_valid_o            (cu_rsp_valid),
+      .cu_rsp_o                  (cu_rsp)
+  );
+
+  // Reset in the first cycle only
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  always_comb assume (rst_ni == !first_q);
+
+  // Flits the bank holds between taking them and its done
+  logic [NumLanes-1:0] held_q[NumBanks][NumCu];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        for (int unsigned c = 0; c < NumCu; c++) held_q[b][c] <= '0;
+      end
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (bank_done_valid_i[b]) held_q[b][bank_done_cu_i[b]][bank_done_lane_i[b]] <= 1'b0;
+        if (bank_req_valid[b] && bank_req_ready_i[b]) begin
+          held_q[b][bank_req[b].cu][bank_req_lane[b]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // CUs send with a credit, and only drain traffic on the reserved lane
+  for (genvar c = 0; c < NumCu; c++) begin : g_cu_env
+    always_comb begin
+      if (cu_req_valid_i[c]) begin
+        assume (32'(cu_req_bank_i[c]) < NumBanks);
+        if (cu_req_lane_i[c] == RZ_LANE_RESERVED) begin
+          assume (cu_req_credit_reserved[c][cu_req_bank_i[c]]);
+          assume (((cu_req_i[c].kind == RZ_XREQ_WRITE) && cu_req_i[c].drain) ||
+                  (cu_req_i[c].kind == RZ_XREQ_DRAIN_DONE));
+        end else begin
+          assume (cu_req_credit_normal[c][cu_req_bank_i[c]]);
+        end
+      end
+    end
+  end
+
+  // Banks report done only for flits they hold, and respond with a credit
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_env
+    always_comb begin
+      if (bank_done_valid_i[b]) begin
+        assume (32'(bank_done_cu_i[b]) < NumCu);
+        assume (held_q[b][bank_done_cu_i[b]][bank_done_lane_i[b]]);
+      end
+      if (bank_rsp_valid_i[b]) begin
+        assume (32'(bank_rsp_cu_i[b]) < NumCu);
+        assume ((bank_rsp_lane_i[b] == RZ_LANE_RESERVED) ==
+                (bank_rsp_i[b].kind == RZ_XRSP_DRAIN_CMD));
+        if (bank_rsp_lane_i[b] == RZ_LANE_RESERVED) begin
+          assume (bank_rsp_credit_reserved[b][bank_rsp_cu_i[b]]);
+        end else begin
+          assume (bank_rsp_credit_normal[b][bank_rsp_cu_i[b]]);
+        end
+      end
+    end
+  end
+
+endmodule
