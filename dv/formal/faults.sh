@@ -5,18 +5,18 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 timeout_s=${FORMAL_TIMEOUT:-480}
 
-# Set, sby task, file, text, replacement
+# Set, file, text, replacement
 faults=(
-  "xbar|prove|rtl/xbar/rz_xbar_req_bank.sv|assign commit_normal_o   = done_retry_i ? '0 : done_normal;|assign commit_normal_o   = done_normal;"
-  "mshr|bmc|rtl/l2/rz_l2_mshr.sv|lookup_match[i] = valid_q[i] && (line_q[i] == lookup_line_i);|lookup_match[i] = valid_q[i] && filled_q[i] && (line_q[i] == lookup_line_i);"
-  "tags|bmc|rtl/l2/rz_l2_tags.sv|assign tag_row_o = tag_rdata[lookup_sub_q];|assign tag_row_o = tag_rdata[lookup_sub];"
-  "det|bmc|rtl/det/rz_scope_detector.sv|assign clear_mask = done_mask & ~fresh_q;|assign clear_mask = done_mask;"
-  "mem|bmc|rtl/mem/rz_mem_wbq.sv|count_q <= count_q + CountW'(accept) - CountW'(w_last_fire);|count_q <= count_q + CountW'(accept) - CountW'(read_fire);"
+  "xbar|rtl/xbar/rz_xbar_req_bank.sv|assign commit_normal_o   = done_retry_i ? '0 : done_normal;|assign commit_normal_o   = done_normal;"
+  "mshr|rtl/l2/rz_l2_mshr.sv|lookup_match[i] = valid_q[i] && (line_q[i] == lookup_line_i);|lookup_match[i] = valid_q[i] && filled_q[i] && (line_q[i] == lookup_line_i);"
+  "tags|rtl/l2/rz_l2_tags.sv|assign tag_row_o = tag_rdata[lookup_sub_q];|assign tag_row_o = tag_rdata[lookup_sub];"
+  "det|rtl/det/rz_scope_detector.sv|assign clear_mask = done_mask & ~fresh_q;|assign clear_mask = done_mask;"
+  "mem|rtl/mem/rz_mem_wbq.sv|count_q <= count_q + CountW'(accept) - CountW'(w_last_fire);|count_q <= count_q + CountW'(accept) - CountW'(read_fire);"
 )
 
 status=0
 for entry in "${faults[@]}"; do
-  IFS='|' read -r set task file text replacement <<< "$entry"
+  IFS='|' read -r set file text replacement <<< "$entry"
   if [ $# -gt 0 ] && [[ " $* " != *" $set "* ]]; then continue; fi
   work=$(mktemp -d /tmp/rz_formal_fault.XXXXXX)
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$work" -xf -
@@ -31,17 +31,16 @@ for entry in "${faults[@]}"; do
     continue
   fi
 
-  make -s -C "$work" "$work/build/formal/rz_pkg_mshr4.sv" "$work/build/formal/rz_l2_pkg_small.sv" > /dev/null
+  # The same make rule as the product run, with its task, depth and limits
   start=$(date +%s)
-  (cd "$work" && timeout "$timeout_s" sby -f -d "$work/build/formal/$set" "dv/formal/$set.sby" "$task") \
-    > "$work/fault.log" 2>&1
+  make -s -C "$work" "$work/build/formal/$set.result" FORMAL_TIMEOUT="$timeout_s" > /dev/null 2>&1
   result=$(cut -d' ' -f1 "$work/build/formal/$set/status" 2>/dev/null)
-  step=$(grep -o 'failed assertion.* step [0-9]*' "$work/fault.log" | head -1 | grep -o '[0-9]*$')
+  step=$(grep -o 'failed assertion.* step [0-9]*' "$work/build/formal/$set.log" | head -1 | grep -o '[0-9]*$')
   if [ "$result" = FAIL ]; then
     echo "PASS fault $set: $file, proof failed at step ${step:-?} in $(($(date +%s) - start)) s"
     rm -rf "$work"
   else
-    echo "FAIL fault $set: $file, proof gave ${result:-no result} (see $work/fault.log)"
+    echo "FAIL fault $set: $file, proof gave ${result:-no result} (see $work/build/formal/$set.log)"
     status=1
   fi
 done

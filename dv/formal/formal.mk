@@ -18,7 +18,8 @@ FORMAL_SIZE_det := 2 CUs, 1 bank, 8 entries, 1 sync slot
 FORMAL_SIZE_mem := 2 banks, write-back queue of 2
 
 # Every run is capped at 4 GB and FORMAL_TIMEOUT seconds, and a run that
-# hits either fails
+# hits either fails. The time limit goes into a copy of the .sby file, so
+# that sby stops its own engines, and a backstop a minute later kills sby.
 FORMAL_TIMEOUT ?= 480
 FORMAL_MEMORY_KB := 4194304
 
@@ -48,12 +49,14 @@ $(FORMAL_DIR)/tags.result: $(FORMAL_DIR)/rz_l2_pkg_small.sv
 # One PASS line with the proof kind and depth, or FAIL with the log
 $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(@D)
-	@set=$*; task=$(FORMAL_TASK_$*); work=$(FORMAL_DIR)/$$set; sby_file=dv/formal/$$set.sby; \
+	@set=$*; task=$(FORMAL_TASK_$*); work=$(FORMAL_DIR)/$$set; sby_file=$(FORMAL_DIR)/$$set.sby; \
+	sed 's/^\[options\]$$/[options]\ntimeout $(FORMAL_TIMEOUT)/' dv/formal/$$set.sby > $$sby_file; \
 	depth=$$(sed -n "s/^$$task: depth \([0-9]*\)$$/\1/p" $$sby_file); \
 	if [ "$$task" = prove ]; then kind="unbounded proof (abc pdr)"; \
 	else kind="bounded check to depth $$depth (abc bmc3)"; fi; \
 	start=$$(date +%s); \
-	( ulimit -v $(FORMAL_MEMORY_KB); timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$sby_file $$task ) \
+	( ulimit -v $(FORMAL_MEMORY_KB); \
+	  timeout --kill-after=10 $$(($(FORMAL_TIMEOUT) + 60)) sby -f -d $$work $$sby_file $$task ) \
 	  > $(FORMAL_DIR)/$$set.log 2>&1; \
 	seconds=$$(($$(date +%s) - start)); \
 	if [ "$$(cat $$work/status 2>/dev/null | cut -d' ' -f1)" = PASS ]; then \
