@@ -95,19 +95,19 @@ copy that no longer changes the line fails the run.
      - abc pdr
    * - ``mshr``
      - 4 entries, 4 targets each, 2 replays in flight, four lines
-     - bounded, depth 12
+     - bounded, depth 13
      - abc bmc3
    * - ``tags``
      - 8 sets of 4 ways in 4 sub-banks, 3-bit tags
-     - bounded, depth 10
+     - bounded, depth 12
      - abc bmc3
    * - ``det``
      - 2 CUs, 1 bank, 8 entries, 1 sync slot, two words
-     - bounded, depth 18
-     - abc bmc3
+     - unbounded
+     - abc pdr
    * - ``mem``
      - 2 banks, write-back queue of 2, MSHRs 0 to 3
-     - bounded, depth 11
+     - bounded, depth 12
      - abc bmc3
 
 ``make formal`` prints one ``PASS`` or ``FAIL`` line per set with its proof

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Plant one fault per property set in a copy of the tree and check that its
-# proof fails. Usage: dv/formal/faults.sh [set...]
+# Planted faults, one per property set, each in a copy of the tree
+# Usage: dv/formal/faults.sh [set...]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 timeout_s=${FORMAL_TIMEOUT:-480}

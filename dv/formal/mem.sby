@@ -5,7 +5,7 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 11
+bmc: depth 12
 
 [engines]
 prove: abc pdr

@@ -5,7 +5,7 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 13
 
 [engines]
 prove: abc pdr

@@ -1,8 +1,4 @@
-// Formal harness of rz_scope_detector: one bank's slice with L1s that answer
-// each drain command they received with one drain-done, a D stage that may
-// not perform, and old values that follow their parked atomics. A CU keeps
-// at most sync_slots acquires outstanding, and accesses use two words of one
-// line, so no entry is evicted.
+// Formal harness of rz_scope_detector: one slice, two CUs and two words
 module rz_det_formal
   import rz_pkg::*;
 #(
@@ -136,8 +132,9 @@ module rz_det_formal
     end
   end
 
-  // Accesses from the CUs: atomics and fences at the two words, and a
-  // drain-done only for a received command with no drain-done already in D
+  // Accesses from the CUs: atomics and fences at two words of one line, so
+  // no entry is evicted, at most sync_slots acquires outstanding per CU, and
+  // a drain-done only for a received command with none already in D
   always_comb begin
     if (t_advance_i) begin
       assume (32'(t_cu_i) < NumCu);

@@ -1,7 +1,4 @@
-// Formal harness of rz_l2_mshr: a T and D stage with the bank's match bypass,
-// a memory that answers only reads it was sent, and replays that leave D in
-// order. Merged lines and the owed-entry grants are left out, and the bank
-// has four entries (NumMshr is set to 4 in the package this harness reads).
+// Formal harness of rz_l2_mshr, read with NumMshr set to 4 in rz_pkg
 module rz_l2_mshr_formal
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -64,6 +61,7 @@ module rz_l2_mshr_formal
   assign alloc = d_alloc_i;
   assign join_entry = d_join_i;
 
+  // Merged lines and the owed-entry grants are not driven
   rz_l2_mshr #(
       .NumCu(NumCu)
   ) u_mshr (

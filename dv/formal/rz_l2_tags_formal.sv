@@ -1,7 +1,4 @@
-// Formal harness of rz_l2_tags: a T, D and M pipeline that looks a tag up,
-// allocates a way on a miss and writes the row back, beside invalidations and
-// state changes of other sets. An access never enters T while its set is in D
-// or M, so the harness needs none of the bank's row bypasses.
+// Formal harness of rz_l2_tags, read with 8 sets of 4 ways in rz_l2_pkg
 module rz_l2_tags_formal
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -138,7 +135,8 @@ module rz_l2_tags_formal
     end
   end
 
-  // T waits while its set is in D or M, and while M writes its sub-bank
+  // T waits while its set is in D or M, and while M writes its sub-bank.
+  // The harness then needs none of the bank's row bypasses.
   always_comb begin
     if (t_valid_i) begin
       assume (!(d_valid_q && (t_set_i == d_set_q)));

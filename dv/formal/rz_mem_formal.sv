@@ -1,6 +1,4 @@
-// Formal harness of rz_mem_port: two banks that keep one read per MSHR, and
-// an AXI slave that answers only what it was sent, two beats a read. The
-// banks use the first four MSHRs.
+// Formal harness of rz_mem_port: two banks and an AXI slave
 module rz_mem_formal
   import rz_pkg::*;
 #(
