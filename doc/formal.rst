@@ -117,9 +117,13 @@ kind, depth and time. Every run is capped at 4 GB and 480 s
 checks that the proof fails. The faults and their results are listed in
 ``dv/formal/README.rst``.
 
-The bounded depths are what fits the CI budget of about ten minutes. At
-these sizes a step costs two to three times the one before it, so one more
-cycle of depth roughly doubles a run.
+On this tree all five sets pass ``make formal``, which took 222 s with
+``JOBS=2`` on a shared 8-core machine (xbar 154 s, mem 130 s, det 56 s,
+mshr 40 s, tags 35 s). The bounded depths are what fits the CI budget of
+about ten minutes. At these sizes a step costs two to three times the one
+before it. We also ran abc pdr on the MSHR, tag and memory port harnesses
+for about ten minutes each, and none of them converged, so those three stay
+bounded.
 
 Harnesses
 ---------
