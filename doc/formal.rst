@@ -32,7 +32,7 @@ Property sets
      - Properties
    * - ``xbar``
      - ``rz_xbar``
-     - A flit offered to a bank is the oldest flit of its (CU, lane) that the
+     - A flit that a bank takes is the oldest flit of its (CU, lane) that the
        bank has not committed, and a response delivered to a CU is the oldest
        of its (bank, lane). A commit or delivery has a flit behind it. A
        credit is shown exactly while a slot of its lane is free. Together
