@@ -138,7 +138,7 @@ module rz_xbar_props
           end
         end
 
-        // A flit offered to the bank is the oldest one of its source that the
+        // A flit the bank takes is the oldest one of its source that the
         // bank has not committed, and a commit or delivery has a flit behind it.
         // A credit is shown exactly while a slot is free.
         logic req_take_ok;
