@@ -158,15 +158,28 @@ module rz_xbar_tb;
     return $urandom_range(99) < pct;
   endfunction
 
-  // Random flits, legal for their lane
+  // Random flits, legal for their lane. A normal flit may have any field
+  // set. A drain line has only its id, line address, mask and data, and a
+  // drain-done or a drain command has nothing but its kind.
   function automatic rz_xreq_t random_req(int unsigned lane);
     logic [ReqW+31:0] raw;
     rz_xreq_t flit;
     for (int unsigned i = 0; i < ReqW; i += 32) raw[i+:32] = $urandom();
     flit = rz_xreq_t'(raw[ReqW-1:0]);
     if (lane == Reserved) begin
-      flit.kind = pick(50) ? RZ_XREQ_WRITE : RZ_XREQ_DRAIN_DONE;
-      if (flit.kind == RZ_XREQ_WRITE) flit.drain = 1'b1;
+      rz_xreq_t drain;
+      drain = '0;
+      if (pick(50)) begin
+        drain.kind  = RZ_XREQ_WRITE;
+        drain.id    = flit.id;
+        drain.addr  = {flit.addr[AddrW-1:OffsetW], OffsetW'(0)};
+        drain.mask  = flit.mask;
+        drain.data  = flit.data;
+        drain.drain = 1'b1;
+      end else begin
+        drain.kind = RZ_XREQ_DRAIN_DONE;
+      end
+      flit = drain;
     end else begin
       flit.kind = rz_xreq_kind_e'($urandom_range(3));
     end
@@ -178,7 +191,13 @@ module rz_xbar_tb;
     rz_xrsp_t flit;
     for (int unsigned i = 0; i < RspW; i += 32) raw[i+:32] = $urandom();
     flit = rz_xrsp_t'(raw[RspW-1:0]);
-    flit.kind = (lane == Reserved) ? RZ_XRSP_DRAIN_CMD : rz_xrsp_kind_e'($urandom_range(3));
+    if (lane == Reserved) begin
+      flit = '0;
+      flit.kind = RZ_XRSP_DRAIN_CMD;
+      flit.bank = BankIdW'($urandom());
+    end else begin
+      flit.kind = rz_xrsp_kind_e'($urandom_range(3));
+    end
     return flit;
   endfunction
 

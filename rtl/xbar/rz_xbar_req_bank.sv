@@ -2,12 +2,14 @@
 // feeding one offer register. Reserved heads win over normal heads, and each
 // class goes round-robin over the CUs. A head stays in its FIFO until the bank
 // commits it, and its (CU, lane) is skipped while it is offered or in the bank.
+// The buffers drop the cu field, and the reserved slot keeps only what a drain
+// line or drain-done carries.
 module rz_xbar_req_bank
   import rz_pkg::*;
 #(
     parameter type xreq_t = rz_xreq_t,
     parameter int unsigned NumCu = 16,
-    parameter int unsigned Depth = 2,
+    parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
     localparam int unsigned LevelW = $clog2(Depth + 1),
     localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1
 ) (
@@ -42,31 +44,121 @@ module rz_xbar_req_bank
 
   localparam int unsigned FlitW = $bits(xreq_t);
 
+  // Stored fields
+  typedef struct packed {
+    rz_xreq_kind_e        kind;
+    logic [TxnIdW-1:0]    id;
+    logic [AddrW-1:0]     addr;
+    logic [LineBytes-1:0] mask;
+    logic [LineW-1:0]     data;
+    rz_amo_e              amo;
+    logic                 size64;
+    rz_order_e            order;
+    rz_scope_e            scope;
+    logic                 drain;
+  } normal_t;
+
+  typedef struct packed {
+    logic                 done;
+    logic [TxnIdW-1:0]    id;
+    logic [LineAddrW-1:0] line;
+    logic [LineBytes-1:0] mask;
+    logic [LineW-1:0]     data;
+  } reserved_t;
+
+  // The packers drop the fields the crossbar fills in or the lane never carries
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic normal_t pack_normal(xreq_t flit);
+    normal_t slot;
+    slot.kind   = flit.kind;
+    slot.id     = flit.id;
+    slot.addr   = flit.addr;
+    slot.mask   = flit.mask;
+    slot.data   = flit.data;
+    slot.amo    = flit.amo;
+    slot.size64 = flit.size64;
+    slot.order  = flit.order;
+    slot.scope  = flit.scope;
+    slot.drain  = flit.drain;
+    return slot;
+  endfunction
+
+  function automatic reserved_t pack_reserved(xreq_t flit);
+    reserved_t slot;
+    slot.done = (flit.kind == RZ_XREQ_DRAIN_DONE);
+    slot.id   = flit.id;
+    slot.line = flit.addr[AddrW-1:OffsetW];
+    slot.mask = flit.mask;
+    slot.data = flit.data;
+    return slot;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic xreq_t unpack_normal(normal_t slot);
+    xreq_t flit;
+    flit        = '0;
+    flit.kind   = slot.kind;
+    flit.id     = slot.id;
+    flit.addr   = slot.addr;
+    flit.mask   = slot.mask;
+    flit.data   = slot.data;
+    flit.amo    = slot.amo;
+    flit.size64 = slot.size64;
+    flit.order  = slot.order;
+    flit.scope  = slot.scope;
+    flit.drain  = slot.drain;
+    return flit;
+  endfunction
+
+  function automatic xreq_t unpack_reserved(reserved_t slot);
+    xreq_t flit;
+    flit       = '0;
+    flit.kind  = slot.done ? RZ_XREQ_DRAIN_DONE : RZ_XREQ_WRITE;
+    flit.id    = slot.id;
+    flit.addr  = {slot.line, OffsetW'(0)};
+    flit.mask  = slot.mask;
+    flit.data  = slot.data;
+    flit.drain = !slot.done;
+    return flit;
+  endfunction
+
   // Crosspoint buffers
-  logic  [NumCu-1:0] head_normal_valid;
-  logic  [NumCu-1:0] head_reserved_valid;
-  xreq_t             head_normal        [NumCu];
-  xreq_t             head_reserved      [NumCu];
+  logic      [NumCu-1:0] head_normal_valid;
+  logic      [NumCu-1:0] head_reserved_valid;
+  normal_t               push_normal_flit    [NumCu];
+  reserved_t             push_reserved_flit  [NumCu];
+  normal_t               normal_slot         [NumCu];
+  reserved_t             reserved_slot       [NumCu];
+  xreq_t                 head_normal         [NumCu];
+  xreq_t                 head_reserved       [NumCu];
 
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
+    assign push_normal_flit[cu]   = pack_normal(push_flit_i[cu]);
+    assign push_reserved_flit[cu] = pack_reserved(push_flit_i[cu]);
+
     rz_xbar_xpoint #(
-        .data_t(xreq_t),
-        .Depth (Depth)
+        .normal_t  (normal_t),
+        .reserved_t(reserved_t),
+        .Depth     (Depth)
     ) u_xpoint (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .push_normal_i        (push_normal_i[cu]),
         .push_reserved_i      (push_reserved_i[cu]),
-        .push_flit_i          (push_flit_i[cu]),
+        .push_normal_flit_i   (push_normal_flit[cu]),
+        .push_reserved_flit_i (push_reserved_flit[cu]),
         .head_normal_valid_o  (head_normal_valid[cu]),
         .head_reserved_valid_o(head_reserved_valid[cu]),
-        .head_normal_o        (head_normal[cu]),
-        .head_reserved_o      (head_reserved[cu]),
+        .head_normal_o        (normal_slot[cu]),
+        .head_reserved_o      (reserved_slot[cu]),
         .pop_normal_i         (commit_normal_o[cu]),
         .pop_reserved_i       (commit_reserved_o[cu]),
         .level_normal_o       (level_normal_o[cu]),
         .level_reserved_o     (level_reserved_o[cu])
     );
+
+    assign head_normal[cu]   = unpack_normal(normal_slot[cu]);
+    assign head_reserved[cu] = unpack_reserved(reserved_slot[cu]);
   end
 
   // Outcome decode
@@ -202,6 +294,25 @@ module rz_xbar_req_bank
         offered_reserved[cu] = (offer_lane_q == RZ_LANE_RESERVED);
       end
     end
+  end
+
+  // The slots must carry every field the L1 sends
+  for (genvar cu = 0; cu < NumCu; cu++) begin : g_check_cu
+    xreq_t sent;
+    logic  normal_whole;
+    logic  reserved_whole;
+
+    always_comb begin
+      sent           = push_flit_i[cu];
+      sent.cu        = '0;
+      normal_whole   = (unpack_normal(push_normal_flit[cu]) == sent);
+      reserved_whole = (unpack_reserved(push_reserved_flit[cu]) == sent);
+    end
+
+    normal_slot_whole_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_normal_i[cu] |-> normal_whole);
+    reserved_slot_whole_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved_i[cu] |-> reserved_whole);
   end
 
   done_cu_in_range_a :

@@ -8,7 +8,7 @@ module rz_xbar_req_net
     parameter type xreq_t = rz_xreq_t,
     parameter int unsigned NumCu = 16,
     parameter int unsigned NumBanks = 8,
-    parameter int unsigned Depth = 2,
+    parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
     localparam int unsigned BankW = rz_clog2(NumBanks),
     localparam int unsigned LevelW = $clog2(Depth + 1)
 ) (

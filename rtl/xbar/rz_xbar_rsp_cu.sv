@@ -1,13 +1,15 @@
 // Response side of one CU: a crosspoint FIFO and a reserved slot per bank,
 // feeding one output register. The L1 takes a response every cycle, so a head
 // is popped as soon as it wins, drain commands ahead of normal responses and
-// each class round-robin over the banks.
+// each class round-robin over the banks. The buffers drop the bank field, and
+// a reserved slot is only a valid bit because a drain command carries nothing
+// else.
 module rz_xbar_rsp_cu
   import rz_pkg::*;
 #(
     parameter type xrsp_t = rz_xrsp_t,
     parameter int unsigned NumBanks = 8,
-    parameter int unsigned Depth = 2,
+    parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
     localparam int unsigned LevelW = $clog2(Depth + 1),
     localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
 ) (
@@ -34,31 +36,86 @@ module rz_xbar_rsp_cu
 
   localparam int unsigned FlitW = $bits(xrsp_t);
 
+  // Stored fields
+  typedef struct packed {
+    rz_xrsp_kind_e     kind;
+    logic [TxnIdW-1:0] id;
+    logic [LineW-1:0]  data;
+    logic              err;
+    logic              inval;
+  } normal_t;
+
+  // The packer drops the bank field, which the crossbar fills in
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic normal_t pack_normal(xrsp_t flit);
+    normal_t slot;
+    slot.kind  = flit.kind;
+    slot.id    = flit.id;
+    slot.data  = flit.data;
+    slot.err   = flit.err;
+    slot.inval = flit.inval;
+    return slot;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic xrsp_t unpack_normal(normal_t slot);
+    xrsp_t flit;
+    flit       = '0;
+    flit.kind  = slot.kind;
+    flit.id    = slot.id;
+    flit.data  = slot.data;
+    flit.err   = slot.err;
+    flit.inval = slot.inval;
+    return flit;
+  endfunction
+
+  function automatic xrsp_t drain_command();
+    xrsp_t flit;
+    flit      = '0;
+    flit.kind = RZ_XRSP_DRAIN_CMD;
+    return flit;
+  endfunction
+
   // Crosspoint buffers
-  logic  [NumBanks-1:0] head_normal_valid;
-  logic  [NumBanks-1:0] head_reserved_valid;
-  xrsp_t                head_normal        [NumBanks];
-  xrsp_t                head_reserved      [NumBanks];
+  logic    [NumBanks-1:0] head_normal_valid;
+  logic    [NumBanks-1:0] head_reserved_valid;
+  normal_t                push_normal_flit    [NumBanks];
+  normal_t                normal_slot         [NumBanks];
+  xrsp_t                  head_normal         [NumBanks];
+  xrsp_t                  head_reserved       [NumBanks];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    // A drain command is rebuilt at the head, so the empty slot goes unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic reserved_slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign push_normal_flit[bank] = pack_normal(push_flit_i[bank]);
+
     rz_xbar_xpoint #(
-        .data_t(xrsp_t),
-        .Depth (Depth)
+        .normal_t       (normal_t),
+        .reserved_t     (logic),
+        .Depth          (Depth),
+        .ReservedPayload(1'b0)
     ) u_xpoint (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .push_normal_i        (push_normal_i[bank]),
         .push_reserved_i      (push_reserved_i[bank]),
-        .push_flit_i          (push_flit_i[bank]),
+        .push_normal_flit_i   (push_normal_flit[bank]),
+        .push_reserved_flit_i (1'b0),
         .head_normal_valid_o  (head_normal_valid[bank]),
         .head_reserved_valid_o(head_reserved_valid[bank]),
-        .head_normal_o        (head_normal[bank]),
-        .head_reserved_o      (head_reserved[bank]),
+        .head_normal_o        (normal_slot[bank]),
+        .head_reserved_o      (reserved_slot),
         .pop_normal_i         (pop_normal_o[bank]),
         .pop_reserved_i       (pop_reserved_o[bank]),
         .level_normal_o       (level_normal_o[bank]),
         .level_reserved_o     (level_reserved_o[bank])
     );
+
+    assign head_normal[bank]   = unpack_normal(normal_slot[bank]);
+    assign head_reserved[bank] = drain_command();
   end
 
   // Arbitration
@@ -136,6 +193,25 @@ module rz_xbar_rsp_cu
   assign rsp_o       = rsp_q;
 
 `ifndef SYNTHESIS
+  // The slots must carry every field the bank sends
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check_bank
+    xrsp_t sent;
+    logic  normal_whole;
+    logic  reserved_whole;
+
+    always_comb begin
+      sent           = push_flit_i[bank];
+      sent.bank      = '0;
+      normal_whole   = (unpack_normal(push_normal_flit[bank]) == sent);
+      reserved_whole = (drain_command() == sent);
+    end
+
+    normal_slot_whole_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_normal_i[bank] |-> normal_whole);
+    reserved_slot_whole_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved_i[bank] |-> reserved_whole);
+  end
+
   one_pop_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pop_normal_o, pop_reserved_o}));
   rsp_low_in_reset_a :

@@ -7,7 +7,7 @@ module rz_xbar_rsp_net
     parameter type xrsp_t = rz_xrsp_t,
     parameter int unsigned NumCu = 16,
     parameter int unsigned NumBanks = 8,
-    parameter int unsigned Depth = 2,
+    parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
     localparam int unsigned LevelW = $clog2(Depth + 1)
 ) (
     input logic clk_i,
