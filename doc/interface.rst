@@ -42,7 +42,7 @@ The build is set by one parameter, ``Cfg`` of type ``rz_pkg::rz_cfg_t``.
      - 1 to 4
      - acquire-type accesses that one L1 keeps outstanding
    * - ``xbar_depth``
-     - 2
+     - 1
      - 1 to 4
      - normal-lane crossbar buffer depth per CU and bank
    * - ``wbq_depth``

@@ -52,6 +52,11 @@ write. Every other flit uses the normal
 lane, and so may a drain line when the normal lane to its bank holds nothing
 but drain traffic.
 
+Besides its kind and ``drain``, a drain line sets only ``id``, ``mask``,
+``data`` and a line-aligned ``addr``, and a drain-done sets nothing but its
+kind. The crossbar keeps no other field of a reserved-lane flit and delivers
+those fields as zero.
+
 Crossbar to L1
 --------------
 
@@ -83,7 +88,9 @@ A bank sends at most one response flit per cycle, with the destination CU and
 the lane. It may only send when the crossbar's credit bit for that CU and lane
 is set, and a flit sent with a credit is always taken. A credit comes back
 when the L1 takes the flit from its crosspoint buffer. Drain commands use the
-reserved lane and every other response uses the normal lane.
+reserved lane and every other response uses the normal lane. A drain command
+sets no field but its kind, so the crossbar rebuilds it at the L1 side and
+fills in the bank.
 
 Bank to memory port
 -------------------
@@ -166,20 +173,65 @@ first step to its answer, because the detector may park any fence.
 Crossbar
 --------
 
-Every (CU, bank) pair has an ``rz_fifo`` of ``xbar_depth`` entries for the
-normal lane and a one-entry FIFO for the reserved slot, both at the bank side.
-Credit bits are flops at the CU side. A send takes a credit in the same cycle,
-and the credit comes back in the cycle of a done without retry. Each bank has
-two round-robin arbiters (reserved first) and an offer register, and each
-(CU, lane) has a busy bit from the offer until its done. The response network
-mirrors this with one output register per L1. Each direction takes exactly two
-cycles.
+Every (CU, bank) pair has a crosspoint at the bank side with an ``rz_fifo`` of
+``xbar_depth`` entries for the normal lane and a one-entry slot for the
+reserved lane. Credit bits are flops at the CU side. A send takes a credit in
+the same cycle, and the credit comes back in the cycle of a done without
+retry. Each bank has two round-robin arbiters (reserved first) and an offer
+register, and each (CU, lane) has a busy bit from the offer until its done.
+The response network mirrors this with one output register per L1. Each
+direction takes exactly two cycles.
+
+A crosspoint keeps only the fields its lane carries. The crossbar fills in
+``cu`` and ``bank`` itself, so no buffer holds them. A normal request entry
+keeps every other field, because a write needs its line and mask and an
+atomic its byte address, operands and order. The reserved request slot keeps
+a drain-done bit, ``id``, the line address, ``mask`` and ``data``, and the
+head is rebuilt with the other fields zero. A normal response entry keeps
+``kind``, ``id``, ``data``, ``err`` and ``inval``. The reserved response slot
+is only a valid bit, because a drain command carries nothing but its kind.
+Assertions at every push check that the slot keeps every field the sender
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Bits per entry
+     - Entries per pair
+     - Bits at 16x8, ``xbar_depth`` 1
+   * - Request, normal lane
+     - 637
+     - ``xbar_depth``
+     - 81,536
+   * - Request, reserved lane
+     - 619
+     - 1
+     - 79,232
+   * - Response, normal lane
+     - 525
+     - ``xbar_depth``
+     - 67,200
+   * - Response, reserved lane
+     - 0 (valid bit only)
+     - 1
+     - 0
+   * - Total
+     -
+     -
+     - 227,968
+
+The normal request entry is not packed further. Reads, fences and atomics
+leave most of the line unused, so their order, scope and operation fields
+could share it with the write data, but that saves only 16 bits per entry and
+puts a mux on the L1's flit, which is not driven from flops.
 
 A bank must report done no earlier than the cycle after it accepts a flit. A
-given (CU, lane) can be offered again two cycles after its done, so a build
-with very few CUs per bank cannot fill its banks (2 CUs and 1 bank reach 0.4
-flits per cycle). With 16 CUs and 8 banks every bank accepts one flit per
-cycle. The default build holds about 449,000 bits of crosspoint buffers.
+given (CU, lane) can be offered again two cycles after its done, and with one
+entry per lane it can send its next flit only after that done has returned
+the credit. A build with very few CUs per bank cannot fill its banks (2 CUs
+and 1 bank reach 0.4 flits per cycle at any depth). With 16 CUs and 8 banks
+every bank accepts one flit per cycle at ``xbar_depth`` 1.
 
 L2 bank
 -------

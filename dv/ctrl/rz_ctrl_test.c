@@ -14,7 +14,7 @@ extern "C" {
 #define NUM_BANKS 8u
 #define NUM_PORTS 4u
 #define SYNC_SLOTS 4u
-#define XBAR_DEPTH 2u
+#define XBAR_DEPTH 1u
 #define DET_ENTRIES 256u
 #define WBQ_DEPTH 16u
 #define ADDR_W 40u

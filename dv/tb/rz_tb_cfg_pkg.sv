@@ -17,7 +17,7 @@ package rz_tb_cfg_pkg;
       num_banks: `TB_NUM_BANKS,
       det_entries: `TB_DET_ENTRIES,
       sync_slots: 4,
-      xbar_depth: 2,
+      xbar_depth: RzDefaultCfg.xbar_depth,
       wbq_depth: 16,
       addr_w: 40
   };

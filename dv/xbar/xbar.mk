@@ -1,7 +1,7 @@
 # Crossbar unit tests and lint, builds given as CUs x banks x buffer depth
 
 XBAR_DIR := $(CURDIR)/build/xbar
-XBAR_BUILDS := 2x1x1 4x2x4 16x8x2
+XBAR_BUILDS := 2x1x1 4x2x4 16x8x1
 XBAR_TESTS := random reserved throughput latency reset
 XBAR_SEED := 7
 XBAR_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv rtl/common/rz_rr_arb.sv \

@@ -17,7 +17,7 @@ package rz_pkg;
       num_banks: 8,
       det_entries: 256,
       sync_slots: 4,
-      xbar_depth: 2,
+      xbar_depth: 1,
       wbq_depth: 16,
       addr_w: 40
   };

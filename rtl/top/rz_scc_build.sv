@@ -7,7 +7,7 @@ module rz_scc_build
     parameter int unsigned NumBanks = 8,
     parameter int unsigned DetEntries = 256,
     parameter int unsigned SyncSlots = 4,
-    parameter int unsigned XbarDepth = 2,
+    parameter int unsigned XbarDepth = RzDefaultCfg.xbar_depth,
     parameter int unsigned WbqDepth = 16,
     localparam rz_cfg_t Cfg = '{
         num_cu: NumCu,
