@@ -191,7 +191,8 @@ head is rebuilt with the other fields zero. A normal response entry keeps
 ``kind``, ``id``, ``data``, ``err`` and ``inval``. The reserved response slot
 is only a valid bit, because a drain command carries nothing but its kind.
 Assertions at every push check that the slot keeps every field the sender
-set.
+set. The table counts payload bits only. Valid bits, FIFO counters, credits,
+the offer registers and the output registers come on top.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +232,15 @@ given (CU, lane) can be offered again two cycles after its done, and with one
 entry per lane it can send its next flit only after that done has returned
 the credit. A build with very few CUs per bank cannot fill its banks (2 CUs
 and 1 bank reach 0.4 flits per cycle at any depth). With 16 CUs and 8 banks
-every bank accepts one flit per cycle at ``xbar_depth`` 1.
+every bank accepts one flit per cycle at ``xbar_depth`` 1 (``make
+test-xbar``, test ``throughput``).
+
+One normal entry also slows a long drain into a single bank a little, because
+the CU then has at most two drain lines in flight to that bank (the reserved
+slot and the normal entry) instead of three. A promoted acquire with
+16 dirty lines in the flag's bank takes 87 cycles at ``xbar_depth`` 1 against
+79 at 2, well inside its limit of 112 (``make test-top``, test
+``promo_latency``).
 
 L2 bank
 -------
