@@ -161,6 +161,7 @@ class rz_tb_tests;
         bit found;
         promo_dispatch(name, found);
         if (!found) wg_dispatch(name, found);
+        if (!found) miss_dispatch(name, found);
         if (!found) env.fail_now($sformatf("unknown test %s", name));
       end
     endcase
@@ -846,4 +847,5 @@ class rz_tb_tests;
 `include "rz_tb_sys.svh"
 `include "rz_tb_promo.svh"
 `include "rz_tb_wg.svh"
+`include "rz_tb_miss.svh"
 endclass
