@@ -187,10 +187,12 @@
 
   // A promotion whose drain must wait for a WCB line on the normal lane. Y's
   // own load of line L is out at a bank whose MSHRs are full, so L cannot
-  // take the reserved lane and leaves behind that load. Rounds alternate
-  // between L leaving at once (high-water mark 0) and L held in the WCB
-  // until the drain snapshots it. The flag sits in another bank where it can,
-  // so the acquire itself does not queue behind the streams.
+  // take the reserved lane and leaves behind that load. Rounds take turns
+  // between L held in the WCB until the drain snapshots it, L leaving at
+  // once (high-water mark 0), and a store to another line D of the bank
+  // instead, which the drain sends on the reserved lane. The flag sits in
+  // another bank where it can, so the acquire itself does not queue behind
+  // the streams.
   localparam bit [31:0] WcbGiveUp = 32'h0400_0000;
 
   int drain_busy_least;
@@ -202,12 +204,13 @@
     int y = 1;
     int bank = 0;
     int flag_bank = (NumBanks > 1) ? 1 : 0;
-    int rounds = arg_int("rounds", 16);
+    int rounds = arg_int("rounds", 24);
     longint unsigned base = promo_region(40);
     longint unsigned stream_base = promo_region(41);
     bit x_streams = (NumCu - 2) < 4 && flag_bank != bank;
-    int exercised[2] = '{0, 0};
-    longint worst[2] = '{0, 0};
+    string kinds[3] = '{"snapshot", "given_up", "other_line"};
+    int exercised[3] = '{0, 0, 0};
+    longint worst[3] = '{0, 0, 0};
     int streams = 0;
     semaphore done = new(0);
 
@@ -243,16 +246,16 @@
     end
 
     for (int round = 0; round < rounds; round++) begin
-      int given_up = round % 2;
-      string kind = given_up ? "given_up" : "snapshot";
+      int kind = round % 3;
       longint unsigned flag = bank_line(base, flag_bank, 16 * round);
       longint unsigned line = bank_line(base, bank, 16 * round + 1);
-      longint unsigned word = line + 8 * rng_below(8);
+      longint unsigned stored = (kind == 2) ? bank_line(base, bank, 16 * round + 2) : line;
+      longint unsigned word = stored + 8 * rng_below(8);
       rz_tb_txn load = make_load(line, '1);
       rz_tb_txn acquire;
       longint start;
 
-      reg_write("WCB_CTRL", given_up ? WcbGiveUp : WcbHold);
+      reg_write("WCB_CTRL", (kind == 1) ? WcbGiveUp : WcbHold);
       env.mem.set_word(flag, 0, 8);
       access(x, 0, relaxed_load(flag), 0);
 
@@ -264,7 +267,9 @@
         env.wait_cycles(1);
       end
       rz_tb_miss_pkg::watch_events.delete();
-      rz_tb_miss_pkg::watch_line = line_of(line);
+      rz_tb_miss_pkg::watch_lines.delete();
+      rz_tb_miss_pkg::watch_lines[line_of(line)] = 1'b1;
+      rz_tb_miss_pkg::watch_lines[line_of(stored)] = 1'b1;
       rz_tb_miss_pkg::watch_cu = y;
 
       // Y's load goes out first and must be refused once, then the store,
@@ -273,7 +278,7 @@
         access(y, 1, load);
       join_none
       start = env.cycle;
-      while (!load_refused() && !load.done) begin
+      while (!load_refused(line_of(line)) && !load.done) begin
         if (env.cycle - start > env.watchdog_cycles)
           env.fail_now($sformatf("round %0d: Y's load of 0x%010h never reached bank %0d", round,
                                  line, bank));
@@ -300,12 +305,12 @@
       end
       expect_value(acquire, round + 1, "promo_drain_normal_lane");
       while (!load.done) env.wait_cycles(1);
-      access(x, 0, make_load(line, '1));
+      access(x, 0, make_load(stored, '1));
       rz_tb_miss_pkg::watch_cu = -1;
 
-      if (judge_round(round, kind, acquire, load)) begin
-        exercised[given_up]++;
-        if (latency_of(acquire) > worst[given_up]) worst[given_up] = latency_of(acquire);
+      if (judge_round(round, kinds[kind], line_of(line), line_of(stored), acquire, load)) begin
+        exercised[kind]++;
+        if (latency_of(acquire) > worst[kind]) worst[kind] = latency_of(acquire);
       end
     end
 
@@ -314,30 +319,33 @@
     env.wait_quiet();
     env.wait_cycles(20);
     check_mshrs_idle("promo_drain_normal_lane");
-    $display("latency promo_drain_normal_lane_snapshot %0d cycles (worst of %0d rounds that met the case)",
-             worst[0], exercised[0]);
-    $display("latency promo_drain_normal_lane_given_up %0d cycles (worst of %0d rounds that met the case)",
-             worst[1], exercised[1]);
+    foreach (kinds[k])
+      $display("latency promo_drain_normal_lane_%s %0d cycles (worst of %0d rounds that met the case)",
+               kinds[k], worst[k], exercised[k]);
     $display("promo_drain_normal_lane: %0d of %0d rounds met the case, %0d of them with Y's load still refused at the drain",
-             exercised[0] + exercised[1], rounds, owed_at_drain);
-    if (exercised[0] == 0 || exercised[1] == 0)
-      tb_error($sformatf("the case arose in %0d snapshot and %0d given-up rounds, one of each needed",
-                         exercised[0], exercised[1]));
+             exercised[0] + exercised[1] + exercised[2], rounds, owed_at_drain);
+    if (exercised[0] == 0 || exercised[1] == 0 || exercised[2] == 0)
+      tb_error($sformatf("the case arose in %0d snapshot, %0d given-up and %0d other-line rounds, one of each needed",
+                         exercised[0], exercised[1], exercised[2]));
   endtask
 
-  function bit load_refused();
+  function bit load_refused(longint unsigned load_line);
     foreach (rz_tb_miss_pkg::watch_events[i]) begin
       rz_tb_miss_pkg::bank_event_t e = rz_tb_miss_pkg::watch_events[i];
-      if (e.what == rz_tb_miss_pkg::EventRetry && e.kind == RZ_XREQ_READ) return 1;
+      if (e.what == rz_tb_miss_pkg::EventRetry && e.kind == RZ_XREQ_READ && e.line == load_line)
+        return 1;
     end
     return 0;
   endfunction
 
   // Checks a round against the lane rule and the promotion order, prints
   // what happened, and tells whether the round met the case
-  function bit judge_round(int round, string kind, rz_tb_txn acquire, rz_tb_txn load);
+  function bit judge_round(int round, string kind, longint unsigned load_line,
+                           longint unsigned stored_line, rz_tb_txn acquire, rz_tb_txn load);
+    bit same_line = load_line == stored_line;
     longint drain_cmd = -1;
     longint load_commit = -1;
+    longint write_offer = -1;
     longint write_commit = -1;
     longint drain_done = -1;
     int refusals = 0;
@@ -347,12 +355,15 @@
     bit met;
     foreach (rz_tb_miss_pkg::watch_events[i]) begin
       rz_tb_miss_pkg::bank_event_t e = rz_tb_miss_pkg::watch_events[i];
+      bit is_load = e.kind == RZ_XREQ_READ && e.line == load_line;
+      bit is_write = e.kind == RZ_XREQ_WRITE && e.line == stored_line;
       case (e.what)
         rz_tb_miss_pkg::EventDrainCmd: if (drain_cmd < 0) drain_cmd = e.cycle;
-        rz_tb_miss_pkg::EventRetry: if (e.kind == RZ_XREQ_READ) refusals++;
+        rz_tb_miss_pkg::EventRetry: if (is_load) refusals++;
+        rz_tb_miss_pkg::EventOffer: if (is_write && write_offer < 0) write_offer = e.cycle;
         rz_tb_miss_pkg::EventCommit: begin
-          if (e.kind == RZ_XREQ_READ) load_commit = e.cycle;
-          if (e.kind == RZ_XREQ_WRITE) begin
+          if (is_load) load_commit = e.cycle;
+          if (is_write) begin
             writes++;
             write_commit = e.cycle;
             write_lane = e.lane;
@@ -365,10 +376,11 @@
       endcase
     end
 
-    $display("promo_drain_normal_lane round %0d (%s): acquire %0d cycles from %0d to %0d with %0d to %0d of 64 MSHRs busy, Y's load refused %0d times and committed at %0d, drain command at %0d, Y's write of L committed at %0d on the %s lane with drain %0d, drain-done at %0d",
+    $display("promo_drain_normal_lane round %0d (%s): acquire %0d cycles from %0d to %0d with %0d to %0d of 64 MSHRs busy, Y's load refused %0d times and committed at %0d, drain command at %0d, Y's write offered at %0d and committed at %0d on the %s lane with drain %0d, drain-done at %0d",
              round, kind, latency_of(acquire), acquire.issue_cycle, acquire.rsp_cycle,
-             drain_busy_least, drain_busy_most, refusals, load_commit, drain_cmd, write_commit,
-             (write_lane == RZ_LANE_NORMAL) ? "normal" : "reserved", write_drain, drain_done);
+             drain_busy_least, drain_busy_most, refusals, load_commit, drain_cmd, write_offer,
+             write_commit, (write_lane == RZ_LANE_NORMAL) ? "normal" : "reserved", write_drain,
+             drain_done);
 
     if (writes != 1)
       tb_error($sformatf("round %0d: %0d writes of Y's line committed at the bank, expected one", round,
@@ -379,7 +391,7 @@
                          round, acquire.rsp_cycle, write_commit));
     // Y's load was issued before the line left the WCB and had no response
     // yet, so the line must not take the reserved lane
-    if (writes > 0 && write_lane != RZ_LANE_NORMAL && write_commit < load.rsp_cycle)
+    if (same_line && writes > 0 && write_lane != RZ_LANE_NORMAL && write_commit < load.rsp_cycle)
       tb_error($sformatf("round %0d: Y's line went on the reserved lane while its load was out", round));
 
     // The case needs Y's load refused at a full bank and still without its
@@ -392,12 +404,12 @@
       $display("promo_drain_normal_lane round %0d (%s): the case did not arise", round, kind);
     end else begin
       string note = "";
-      if (load_commit > drain_cmd) begin
+      if (same_line && load_commit > drain_cmd) begin
         owed_at_drain++;
         note = ", load still refused at the drain";
       end
-      $display("latency promo_drain_normal_lane_%s_round%0d %0d cycles%s", kind, round,
-               latency_of(acquire), note);
+      $display("latency promo_drain_normal_lane_%s_round%0d %0d cycles, the write waited %0d cycles at the bank%s",
+               kind, round, latency_of(acquire), write_commit - write_offer, note);
     end
     return met;
   endfunction

@@ -151,6 +151,7 @@ module rz_tb_bank_mon
 );
   bit held[NumCu][NumLanes];
   rz_xreq_t held_req[NumCu][NumLanes];
+  bit offered[NumCu][NumLanes];
   bit trace;
 
   initial trace = $test$plusargs("bank_trace");
@@ -159,23 +160,31 @@ module rz_tb_bank_mon
     return int'(value);
   endfunction
 
+  function automatic longint unsigned line_of(rz_xreq_t req);
+    return longint'(req.addr >> OffsetW);
+  endfunction
+
   function automatic bit watched(rz_xreq_t req);
     if (cu_of(req.cu) != watch_cu) return 1'b0;
-    return req.kind == RZ_XREQ_DRAIN_DONE || longint'(req.addr >> OffsetW) == watch_line;
+    return req.kind == RZ_XREQ_DRAIN_DONE || watch_lines.exists(line_of(req));
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      foreach (held[c, l]) held[c][l] = 1'b0;
+      foreach (held[c, l]) begin
+        held[c][l] = 1'b0;
+        offered[c][l] = 1'b0;
+      end
     end else begin
       automatic int bank = int'(bank_index_i);
 
       if (trace && xreq_done_valid_o)
         $display("@%0d bank %0d done cu %0d lane %0d retry %0d", now(), bank, xreq_done_cu_o,
                  xreq_done_lane_o, xreq_done_retry_o);
-      if (trace && xreq_valid_i && xreq_ready_o)
-        $display("@%0d bank %0d take cu %0d lane %0d %s 0x%010h", now(), bank, xreq_i.cu,
-                 xreq_lane_i, xreq_i.kind.name(), xreq_i.addr);
+      if (trace && xreq_valid_i)
+        $display("@%0d bank %0d %s cu %0d lane %0d %s 0x%010h", now(), bank,
+                 xreq_ready_o ? "take" : "wait", xreq_i.cu, xreq_lane_i, xreq_i.kind.name(),
+                 xreq_i.addr);
 
       // Fate of a flit taken earlier
       if (xreq_done_valid_o) begin
@@ -192,12 +201,22 @@ module rz_tb_bank_mon
             else commits[bank]++;
           end
           if (watched(req))
-            note_event(bank, xreq_done_retry_o ? EventRetry : EventCommit, req.kind,
+            note_event(bank, line_of(req), xreq_done_retry_o ? EventRetry : EventCommit, req.kind,
                        rz_lane_e'(lane), req.drain);
         end
       end
 
       if (window_open && xreq_valid_i && !xreq_ready_o) head_waits[bank]++;
+
+      // First cycle a watched head is offered, taken or not
+      if (xreq_valid_i) begin
+        automatic int cu = cu_of(xreq_i.cu);
+        automatic int lane = int'(xreq_lane_i);
+        if (cu < NumCu && !offered[cu][lane] && watched(xreq_i)) begin
+          offered[cu][lane] = 1'b1;
+          note_event(bank, line_of(xreq_i), EventOffer, xreq_i.kind, xreq_lane_i, xreq_i.drain);
+        end
+      end
 
       // Head taken into the pipeline
       if (xreq_valid_i && xreq_ready_o) begin
@@ -209,12 +228,14 @@ module rz_tb_bank_mon
         end else begin
           held[cu][lane] = 1'b1;
           held_req[cu][lane] = xreq_i;
-          if (watched(xreq_i)) note_event(bank, EventAccept, xreq_i.kind, xreq_lane_i, xreq_i.drain);
+          offered[cu][lane] = 1'b0;
+          if (watched(xreq_i))
+            note_event(bank, line_of(xreq_i), EventAccept, xreq_i.kind, xreq_lane_i, xreq_i.drain);
         end
       end
 
       if (xrsp_valid_o && xrsp_o.kind == RZ_XRSP_DRAIN_CMD && cu_of(xrsp_cu_o) == watch_cu)
-        note_event(bank, EventDrainCmd, RZ_XREQ_DRAIN_DONE, RZ_LANE_RESERVED, 1'b1);
+        note_event(bank, 0, EventDrainCmd, RZ_XREQ_DRAIN_DONE, RZ_LANE_RESERVED, 1'b1);
     end
   end
 endmodule

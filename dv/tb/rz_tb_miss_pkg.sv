@@ -64,9 +64,10 @@ package rz_tb_miss_pkg;
     end
   endfunction
 
-  // Crossbar events of one watched CU and line, and the drain commands sent
-  // to that CU
+  // Crossbar events of one watched CU and its watched lines, and the drain
+  // commands sent to that CU
   typedef enum int {
+    EventOffer,
     EventAccept,
     EventCommit,
     EventRetry,
@@ -76,6 +77,7 @@ package rz_tb_miss_pkg;
   typedef struct {
     longint cycle;
     int bank;
+    longint unsigned line;
     event_e what;
     rz_xreq_kind_e kind;
     rz_lane_e lane;
@@ -83,14 +85,15 @@ package rz_tb_miss_pkg;
   } bank_event_t;
 
   int watch_cu = -1;
-  longint unsigned watch_line;
+  bit watch_lines[longint unsigned];
   bank_event_t watch_events[$];
 
-  function automatic void note_event(int bank, event_e what, rz_xreq_kind_e kind, rz_lane_e lane,
-                                     bit drain);
+  function automatic void note_event(int bank, longint unsigned line, event_e what,
+                                     rz_xreq_kind_e kind, rz_lane_e lane, bit drain);
     bank_event_t e;
     e.cycle = now();
     e.bank = bank;
+    e.line = line;
     e.what = what;
     e.kind = kind;
     e.lane = lane;
