@@ -100,12 +100,13 @@
       longint offers = rz_tb_miss_pkg::commits[b] + rz_tb_miss_pkg::retries[b];
       total_lines += rate;
       total_inflight += inflight;
-      $display("miss_stream %s bank %0d: %0.1f MSHRs in flight (peak %0d, all 64 in %0.1f%% of cycles), lifetime %0.1f cycles (%0.1f to the read, %0.1f in memory, %0.1f replay), %0.3f lines/cycle, %0.1f%% of heads retried, a head kept waiting in %0.1f%% of cycles",
+      $display("miss_stream %s bank %0d: %0.1f MSHRs in flight (peak %0d, all 64 in %0.1f%% of cycles), lifetime %0.1f cycles (%0.1f to the read, %0.1f in memory, %0.1f replay), %0.3f lines/cycle, %0.1f%% of heads retried, a head kept waiting in %0.1f%% of cycles and at most %0d cycles in a row",
                what, b, inflight, rz_tb_miss_pkg::inflight_peak[b],
                100.0 * real'(rz_tb_miss_pkg::full_cycles[b]) / real'(cycles), lifetime, to_read,
                memory, replay, rate,
                (offers > 0) ? 100.0 * real'(rz_tb_miss_pkg::retries[b]) / real'(offers) : 0.0,
-               100.0 * real'(rz_tb_miss_pkg::head_waits[b]) / real'(cycles));
+               100.0 * real'(rz_tb_miss_pkg::head_waits[b]) / real'(cycles),
+               rz_tb_miss_pkg::head_wait_longest[b]);
     end
     $display("miss_stream %s total: %0.3f lines/cycle, %0.1f MSHRs in flight over %0d banks (%0d cycles)",
              what, total_lines, total_inflight, NumBanks, cycles);

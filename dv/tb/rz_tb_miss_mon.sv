@@ -206,7 +206,13 @@ module rz_tb_bank_mon
         end
       end
 
-      if (window_open && xreq_valid_i && !xreq_ready_o) head_waits[bank]++;
+      if (xreq_valid_i && !xreq_ready_o) head_wait_run[bank]++;
+      else head_wait_run[bank] = 0;
+      if (window_open && xreq_valid_i && !xreq_ready_o) begin
+        head_waits[bank]++;
+        if (head_wait_run[bank] > head_wait_longest[bank])
+          head_wait_longest[bank] = head_wait_run[bank];
+      end
 
       // First cycle a watched head is offered, taken or not
       if (xreq_valid_i) begin

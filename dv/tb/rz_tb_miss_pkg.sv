@@ -30,6 +30,8 @@ package rz_tb_miss_pkg;
   longint commits[NumBanks];
   longint retries[NumBanks];
   longint head_waits[NumBanks];
+  int head_wait_run[NumBanks];
+  int head_wait_longest[NumBanks];
 
   // Totals since time 0
   longint total_allocations[NumBanks];
@@ -61,6 +63,7 @@ package rz_tb_miss_pkg;
       commits[b] = 0;
       retries[b] = 0;
       head_waits[b] = 0;
+      head_wait_longest[b] = 0;
     end
   endfunction
 
