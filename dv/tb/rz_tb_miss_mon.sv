@@ -108,10 +108,20 @@ module rz_tb_mshr_mon
     if (window_open) allocations[bank]++;
   endfunction
 
+  bit trace;
+
+  initial trace = $test$plusargs("bank_trace");
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_table();
     end else begin
+      if (trace && fill_i)
+        $display("@%0d bank %0d fill MSHR %0d beat %0d", now(), bank, fill_index_i, fill_last_i);
+      if (trace && replay_done_i)
+        $display("@%0d bank %0d replay done MSHR %0d free %0d", now(), bank, replay_done_index_i,
+                 replay_free_o);
+
       if (fill_i && fill_last_i) on_fill(int'(fill_index_i));
       if (rd_valid_o && rd_ready_i) on_read(int'(rd_mshr_o), longint'(rd_line_o));
       if (replay_done_i && replay_free_o) on_free(int'(replay_done_index_i));
