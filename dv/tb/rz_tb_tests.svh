@@ -162,6 +162,7 @@ class rz_tb_tests;
         promo_dispatch(name, found);
         if (!found) wg_dispatch(name, found);
         if (!found) evt_dispatch(name, found);
+        if (!found) miss_dispatch(name, found);
         if (!found) env.fail_now($sformatf("unknown test %s", name));
       end
     endcase
@@ -848,4 +849,5 @@ class rz_tb_tests;
 `include "rz_tb_promo.svh"
 `include "rz_tb_wg.svh"
 `include "rz_tb_evt.svh"
+`include "rz_tb_miss.svh"
 endclass
