@@ -11,7 +11,7 @@ CTRL_RESULTS := $(CTRL_BUILD)/regs.$(CTRL_SEED).result
 
 $(CTRL_BUILD)/Vtb_rz_ctrl: $(CTRL_SRC) $(CURDIR)/sw/rz_scc_regs.h $(CURDIR)/dv/ctrl/ctrl.mk
 	@mkdir -p $(CTRL_BUILD)
-	+@verilator --binary --timing --assert --timescale 1ns/1ps $(call unit_build,$(VERILATOR_OPT)) \
+	+@verilator --binary --timing --assert $(COV_VFLAGS) --timescale 1ns/1ps $(call unit_build,$(VERILATOR_OPT)) \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_rz_ctrl --Mdir $(CTRL_BUILD) -o Vtb_rz_ctrl -CFLAGS -I../.. \
 	  $(call relative,$(CTRL_SRC)) > $(CTRL_BUILD)/build.log 2>&1 \
 	  || { echo "FAIL ctrl build (see $(CTRL_BUILD)/build.log)"; exit 1; }

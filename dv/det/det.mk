@@ -27,7 +27,7 @@ LINT_DET_RESULTS := $(foreach b,$(DET_LINT_BUILDS),$(DET_DIR)/lint/$(b).result)
 $(DET_DIR)/%/Vtb: $(DET_RTL) $(DET_TB) $(DET_TB_INC)
 	@mkdir -p $(@D)
 	+@IFS=x read cu bk det slots <<< "$*"; \
-	verilator --binary --timing --assert $(call unit_build,$(VERILATOR_OPT)) -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert $(COV_VFLAGS) $(call unit_build,$(VERILATOR_OPT)) -Wno-fatal -Wno-lint -Wno-style \
 	  --Mdir $(@D)/obj -o $(@D)/Vtb --top-module tb_rz_scope_detector -Idv/det \
 	  -GNumCu=$$cu -GNumBanks=$$bk -GDetEntries=$$det -GSyncSlots=$$slots \
 	  $(call relative,$(DET_RTL) $(DET_TB)) > $(@D)/build.log 2>&1 \

@@ -25,7 +25,7 @@ L1_RESULTS := $(foreach c,$(L1_CONFIGS),$(call l1_results,$(c)))
 
 $(L1_BUILD)/%/Vtb_l1: $(L1_SOURCES)
 	@mkdir -p $(L1_BUILD)/$*
-	+@verilator --binary --timing --assert $(call unit_build,$(VERILATOR_OPT)) -Wno-fatal --x-assign unique --x-initial unique \
+	+@verilator --binary --timing --assert $(COV_VFLAGS) $(call unit_build,$(VERILATOR_OPT)) -Wno-fatal --x-assign unique --x-initial unique \
 	  -Mdir $(L1_BUILD)/$* -o Vtb_l1 --top-module tb_l1 $(L1_PARAMS_$*) \
 	  $(L1_COMMON) -f rtl/l1/rz_l1.f dv/l1/tb_l1.sv \
 	  > $(L1_BUILD)/$*/build.log 2>&1 \

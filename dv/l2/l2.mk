@@ -26,7 +26,7 @@ L2_VERILATOR_OPT ?= -O0
 
 $(L2_BUILD)/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
 	@mkdir -p $(L2_BUILD)
-	+@verilator --binary --timing --assert $(call unit_build,$(L2_VERILATOR_OPT)) \
+	+@verilator --binary --timing --assert $(COV_VFLAGS) $(call unit_build,$(L2_VERILATOR_OPT)) \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_rz_l2_bank --Mdir $(L2_BUILD)/obj -o $(L2_BUILD)/Vtb_rz_l2_bank \
 	  $(call relative,$(L2_RTL) $(L2_TB)) > $(L2_BUILD)/build.log 2>&1 \

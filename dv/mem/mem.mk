@@ -22,7 +22,7 @@ MEM_RESULTS := $(foreach b,$(MEM_BUILDS),$(call mem_results,$(b)))
 
 $(MEM_BUILD)/%/Vtb_rz_mem_port: $(MEM_SRC) $(CURDIR)/dv/mem/mem.mk
 	@mkdir -p $(MEM_BUILD)/$*
-	+@verilator --binary --timing --assert --timescale 1ns/1ps $(call unit_build,$(VERILATOR_OPT)) \
+	+@verilator --binary --timing --assert $(COV_VFLAGS) --timescale 1ns/1ps $(call unit_build,$(VERILATOR_OPT)) \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_rz_mem_port -GNumPortBanks=$(word 1,$(subst x, ,$*)) \
 	  -GWbqDepth=$(word 2,$(subst x, ,$*)) --Mdir $(MEM_BUILD)/$* -o Vtb_rz_mem_port $(call relative,$(MEM_SRC)) \
 	  > $(MEM_BUILD)/$*/build.log 2>&1 \

@@ -17,7 +17,7 @@ XBAR_RESULTS := $(foreach b,$(XBAR_BUILDS),$(call xbar_results,$(b)))
 $(XBAR_DIR)/%/Vrz_xbar_tb: $(XBAR_RTL) $(XBAR_TB)
 	@mkdir -p $(@D)
 	+@IFS=x read cu bk depth <<< "$*"; \
-	verilator --binary --timing --assert $(call unit_build,$(VERILATOR_OPT)) --Mdir $(@D) -o Vrz_xbar_tb \
+	verilator --binary --timing --assert $(COV_VFLAGS) $(call unit_build,$(VERILATOR_OPT)) --Mdir $(@D) -o Vrz_xbar_tb \
 	  --top-module rz_xbar_tb dv/xbar/xbar_lint.vlt -GNumCu=$$cu -GNumBanks=$$bk -GXbarDepth=$$depth \
 	  $(call relative,$(XBAR_RTL) $(XBAR_TB)) > $(@D)/build.log 2>&1 \
 	  || { echo "FAIL xbar $* build failed (see $(@D)/build.log)"; exit 1; }
