@@ -1,0 +1,85 @@
+// Cover points of the L1 data cache
+
+module rz_cov_l1_miss #(
+    parameter int unsigned Entries = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [Entries-1:0] free_vec
+);
+  l1_miss_full_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_vec == '0);
+  l1_miss_reset_busy_c :
+  cover property (@(posedge clk_i) free_vec != '1 ##1 !rst_ni);
+endmodule
+
+module rz_cov_l1_wcb #(
+    parameter int unsigned Entries = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [Entries-1:0] free_vec
+);
+  l1_wcb_full_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_vec == '0);
+  l1_wcb_reset_busy_c :
+  cover property (@(posedge clk_i) free_vec != '1 ##1 !rst_ni);
+endmodule
+
+// A fill is dropped by a flash invalidate when the flash lands in its cycle
+// or marked its read entry earlier. Marks of the entry's own line by a store
+// are told apart by keeping our own flag per entry.
+module rz_cov_l1 #(
+    parameter int unsigned Entries = 32,
+    parameter int unsigned IndexW = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flash,
+    input logic [Entries-1:0] read_vec,
+    input logic [Entries-1:0] free_vec,
+    input logic install_stage,
+    input logic install_error,
+    input logic [IndexW-1:0] install_entry
+);
+  logic [Entries-1:0] flashed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flashed_q <= '0;
+    else flashed_q <= (flashed_q | (flash ? read_vec : '0)) & ~free_vec;
+  end
+
+  l1_fill_dropped_by_flash_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      install_stage && !install_error && (flash || flashed_q[install_entry]));
+endmodule
+
+bind rz_l1_miss rz_cov_l1_miss #(
+    .Entries(MissEntries)
+) u_cov_l1_miss (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .free_vec(free_vec)
+);
+
+bind rz_l1_wcb rz_cov_l1_wcb #(
+    .Entries(WcbEntries)
+) u_cov_l1_wcb (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .free_vec(free_vec)
+);
+
+bind rz_l1 rz_cov_l1 #(
+    .Entries(MissEntries),
+    .IndexW (MissIdxW)
+) u_cov_l1 (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flash        (flash_now),
+    .read_vec     (u_miss.read_vec),
+    .free_vec     (u_miss.free_vec),
+    .install_stage(u_respond.s1_install),
+    .install_error(s1.err),
+    .install_entry(s1.miss)
+);
