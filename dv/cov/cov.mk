@@ -18,7 +18,7 @@ COV_MAKE := $(MAKE) --no-print-directory COVERAGE=1 TB_CONFIGS="$(COV_CONFIGS)" 
   MEM_BUILD=$(COV_DIR)/mem CTRL_BUILD=$(COV_DIR)/ctrl TB_BUILD=$(COV_DIR)/tb
 
 ifdef COVERAGE
-COV_VFLAGS := --coverage-line --coverage-user $(call relative,$(COV_SV)) $(COV_CPP)
+COV_VFLAGS := --coverage-line --coverage-user $(call relative,$(COV_SV)) $(COV_CPP) -CFLAGS -I$(CURDIR)
 export RZ_COV_DIR := $(COV_DIR)/runs
 $(L1_BINARIES) $(L2_BINARIES) $(DET_BINARIES) $(XBAR_BINARIES) $(MEM_BINARIES) $(CTRL_BINARIES) $(TB_BINARIES): \
   $(COV_SV) $(COV_CPP)

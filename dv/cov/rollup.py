@@ -112,6 +112,7 @@ def main():
     parser.add_argument("--root", type=pathlib.Path, required=True)
     parser.add_argument("--exclusions", type=pathlib.Path, required=True)
     parser.add_argument("--runs", type=int, default=0)
+    parser.add_argument("--missed", action="store_true", help="list every line and branch not hit")
     parser.add_argument("data", type=pathlib.Path)
     arguments = parser.parse_args()
     root = arguments.root.resolve()
@@ -157,6 +158,11 @@ def main():
                 lines[(name, covered)] = max(lines.get((name, covered), 0), point["count"])
 
     failed = False
+    if arguments.missed:
+        for name, line in sorted(key for key, count in lines.items() if count == 0):
+            print(f"missed line {name}:{line}")
+        for name, line, column, comment in sorted(key for key, count in branches.items() if count == 0):
+            print(f"missed branch {name}:{line}:{column} {comment}")
 
     # Tallies per module, unit and whole
     tally = {}
