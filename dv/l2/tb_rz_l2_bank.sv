@@ -1501,6 +1501,16 @@ module tb_rz_l2_bank;
     read_back("random");
   endtask
 
+  // Credits come back rarely, so responses pile up in the queue until the
+  // pool as a whole runs short, not just one CU's share
+  task automatic test_rsp_pool();
+    credit_pct = 10;
+    random_traffic(40, 8, 4, 1'b0);
+    run_until_idle("rsp_pool", 2000000);
+    credit_pct = 100;
+    read_back("rsp_pool");
+  endtask
+
   // Reset in mid-traffic, then traffic again from the memory image
   task automatic test_reset();
     offer_pct = 90;
@@ -2589,6 +2599,7 @@ module tb_rz_l2_bank;
       "throughput": fork test_throughput(); join
       "random": fork test_random(1'b0); join
       "random_errors": fork test_random(1'b1); join
+      "rsp_pool": fork test_rsp_pool(); join
       "reset": fork test_reset(); join
       "walk_flush": fork test_walk_flush(); join
       "walk_inval": fork test_walk_inval(); join
