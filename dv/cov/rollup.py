@@ -257,7 +257,8 @@ def main():
 
     print()
     for number in sorted({number for *_, number in rules}):
-        places = [f"{name}:{first}-{last}" for name, first, last, _, rule in rules if rule == number]
+        places = [f"{name}:{first}-{last}" if first else f"{name} (no points)"
+                  for name, first, last, _, rule in rules if rule == number]
         reason = next(reason for *_, reason, rule in rules if rule == number)
         print(f"EXCLUDED rule {number}, {len(places)} ranges ({', '.join(places[:3])}"
               + (", ..." if len(places) > 3 else "") + f"): {reason}")
