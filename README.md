@@ -115,6 +115,7 @@ make lint      # Verilator -Wall and slang on the 16x8x256, 4x2x64 and 2x1x64 bu
 make elab      # Yosys on the 16x8x256 build: no latch, combinational loop, undriven or multiply driven net
 make test      # unit tests, reference model tests and top-level tests
 make mutants   # deliberate one-line RTL faults against their tests
+make coverage  # line, branch and cover-point coverage of the RTL (dv/cov/README.rst)
 make model     # rumur models of the promotion protocol (not part of CI)
 make synth     # Yosys and OpenSTA on ASAP7 at 400 MHz, unit by unit (not part of CI)
 ```
@@ -138,8 +139,8 @@ fragment's variables, for example `make test-l2 L2_TESTS=walk_flush` or
 `make test-top TB_CONFIGS=4x2`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
-binary with lint and elab beside the builds, then runs `make test` and
-`make mutants` side by side. It prints the time, CPU time and peak memory of each
+binary with lint and elab beside the builds, then runs `make test`,
+`make mutants` and `make coverage` side by side. It prints the time, CPU time and peak memory of each
 stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang, Yosys with
 `read_slang` and Icarus Verilog on the path. Icarus runs `make test-retire`, the
 write-retire buffer's testbench, because a four-state simulator shows an X
@@ -285,8 +286,10 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
   the L2 bank in parts (see Synthesis). The whole `rz_l2_bank` does not fit
   in Yosys in the memory we have, the bank's own glue logic is not timed,
   and `rz_l1` misses 2.5 ns by 1.1 ps (`u_miss/state_q` to the L1 tag RAM's
-  flops). Coverage and
-  formal runs are not set up yet.
+  flops). Formal runs are not set up yet.
+- `make coverage` fails on one cover point, `l2_walk_retry_pending_c` (a walk
+  visit that finds its way with an MSHR in D), which no test reaches. The
+  coverage run leaves out the 16x8 top level. See `dv/cov/README.rst`.
 - The throughput figures count accepted requests at the CU ports. Requests
   held in the L1's miss entries and WCB can make them overstate the banks'
   own rate by a few percent. With 2 CUs and 1 bank the crossbar offers a bank
