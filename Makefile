@@ -92,6 +92,7 @@ elab:
 -include dv/murphi/model.mk
 -include dv/formal/formal.mk
 -include syn/syn.mk
+-include dv/cov/cov.mk
 
 lint: $(LINT_RESULTS) $(LINT_DET_RESULTS)
 	@$(call report,$^)

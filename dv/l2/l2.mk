@@ -11,7 +11,7 @@ L2_TB += $(CURDIR)/dv/formal/rz_l2_mshr_props.sv $(CURDIR)/dv/formal/rz_l2_tags_
 L2_SEED ?= 1
 L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full mshr_idle mshr_owed atomic_rate latency throughput random \
   random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race walk_starve sys_starve \
-  merge_read merge_join merge_error merge_retire merge_many walk_maint plru_reuse walk_way_reuse retire_forward
+  merge_read merge_join merge_error merge_retire merge_many walk_maint plru_reuse walk_way_reuse retire_forward rsp_pool
 # Lint builds, CUs x banks. The bank index is a port of the lint wrapper.
 L2_LINT_BUILDS := 16x8 4x2 2x1
 
@@ -27,7 +27,7 @@ L2_VERILATOR_OPT ?= -O0
 
 $(L2_BUILD)/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
 	@mkdir -p $(L2_BUILD)
-	+@verilator --binary --timing --assert $(call unit_build,$(L2_VERILATOR_OPT)) \
+	+@verilator --binary --timing --assert $(COV_VFLAGS) $(call unit_build,$(L2_VERILATOR_OPT)) \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_rz_l2_bank --Mdir $(L2_BUILD)/obj -o $(L2_BUILD)/Vtb_rz_l2_bank \
 	  $(call relative,$(L2_RTL) $(L2_TB)) > $(L2_BUILD)/build.log 2>&1 \
