@@ -108,6 +108,12 @@ module rz_xbar_formal
           assume (cu_req_credit_reserved[c][cu_req_bank_i[c]]);
           assume (((cu_req_i[c].kind == RZ_XREQ_WRITE) && cu_req_i[c].drain) ||
                   (cu_req_i[c].kind == RZ_XREQ_DRAIN_DONE));
+          // Fields a reserved-lane flit does not carry are zero
+          assume (cu_req_i[c].amo == rz_amo_e'(0) && !cu_req_i[c].size64 &&
+                  cu_req_i[c].order == rz_order_e'(0) && cu_req_i[c].scope == rz_scope_e'(0));
+          if (cu_req_i[c].kind == RZ_XREQ_DRAIN_DONE) begin
+            assume (cu_req_i[c].id == '0 && !cu_req_i[c].drain);
+          end
         end else begin
           assume (cu_req_credit_normal[c][cu_req_bank_i[c]]);
         end
@@ -128,6 +134,7 @@ module rz_xbar_formal
                 (bank_rsp_i[b].kind == RZ_XRSP_DRAIN_CMD));
         if (bank_rsp_lane_i[b] == RZ_LANE_RESERVED) begin
           assume (bank_rsp_credit_reserved[b][bank_rsp_cu_i[b]]);
+          assume (bank_rsp_i[b].id == '0 && !bank_rsp_i[b].err && !bank_rsp_i[b].inval);
         end else begin
           assume (bank_rsp_credit_normal[b][bank_rsp_cu_i[b]]);
         end
