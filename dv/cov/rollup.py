@@ -103,6 +103,19 @@ def read_exclusions(path, root):
     return rules
 
 
+def read_known(path):
+    """Cover points that no test reaches yet, each with its reason."""
+    known = {}
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        name, separator, reason = (part.strip() for part in text.partition("|"))
+        if not separator or not name or not reason:
+            sys.exit(f"FAIL coverage: {path.name}:{number} needs cover point | reason")
+        known[name] = reason
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -242,6 +255,10 @@ def main():
             match = COVER.match(text)
             if match:
                 declared.add(match.group(1))
+    known = read_known(root / "dv" / "cov" / "known_covers.txt")
+    for cover in known:
+        if cover not in declared:
+            sys.exit(f"FAIL coverage: known cover point {cover} is declared in no bind module")
     found = {}
     for label, count in covers.items():
         module, _, cover = label.rpartition(".")
@@ -252,8 +269,13 @@ def main():
     for cover in sorted(declared | set(found)):
         module, count = found.get(cover, ["(not in any build)", 0])
         print(f"| {cover:<44} | {module:<26} | {count:>10} |")
-        results.append(f"{'PASS' if count else 'FAIL'} cover {cover}: {count} hits")
-        failed |= count == 0
+        if count:
+            results.append(f"PASS cover {cover}: {count} hits")
+        elif cover in known:
+            results.append(f"KNOWN cover {cover}: never hit, {known[cover]}")
+        else:
+            results.append(f"FAIL cover {cover}: never hit")
+            failed = True
 
     print()
     for number in sorted({number for *_, number in rules}):
