@@ -5,13 +5,17 @@ dir=$1
 shift
 status=0
 
-printf '%-22s %9s %6s %10s %11s %10s %12s %9s  %s\n' unit cells macros "area um2" "unbuffered" "slack ps" "tns ps" failing "worst path"
+printf '%-12s %9s %6s %10s %10s %10s %12s %8s %7s %7s  %s\n' unit cells macros "area um2" "placed ps" "slack ps" \
+  "tns ps" failing "peak GB" minutes "worst path"
 for unit in "$@"; do
   out=$dir/$unit
   rpt=$out/timing.rpt
-  if [ ! -f "$out/done" ] || [ ! -f "$rpt" ] || ! grep -q '^== after repair' "$rpt" \
-      || [ "$(grep -c '^worst slack max' "$rpt")" -ne 2 ] || [ "$(grep -c '^tns max' "$rpt")" -ne 2 ]; then
-    printf '%-22s %s\n' "$unit" "not finished"
+  usage=$out/usage.txt
+  if [ ! -f "$out/done" ] || [ ! -f "$rpt" ] || [ ! -f "$usage" ] || ! grep -q '^== after repair' "$rpt" \
+      || ! grep -q '^timing ' "$usage" || ! grep -q '^synthesis ' "$usage" \
+      || [ "$(grep -c '^worst slack max' "$rpt")" -ne 2 ] || [ "$(grep -c '^tns max' "$rpt")" -ne 2 ] \
+      || ! grep -q '^worst path ' "$rpt"; then
+    printf '%-12s %s\n' "$unit" "not finished"
     status=1
     continue
   fi
@@ -19,8 +23,8 @@ for unit in "$@"; do
   # OpenROAD counts the black boxes' abstract area, which is not real
   macro_area=$(awk '/^  SIZE / { sum += $2 * $4 } END { print sum + 0 }' "$out/macros.lef")
 
-  # Figures after buffering and sizing, and the slack before it
-  before=$(awk '/^worst slack max/ { print $4; exit }' "$rpt")
+  # Figures after placement, and after buffering and sizing
+  placed=$(awk '/^worst slack max/ { print $4; exit }' "$rpt")
   read -r cells area slack tns <<< "$(awk '
     /^== after repair/ { after = 1 }
     after && /^instances/ { cells = $2 }
@@ -28,23 +32,33 @@ for unit in "$@"; do
     after && /^worst slack max/ { slack = $4 }
     after && /^tns max/ { tns = $3 }
     END { print cells, area, slack, tns }' "$rpt")"
-  area=$((area - macro_area))
+  area=$(awk -v a="$area" -v m="$macro_area" 'BEGIN { printf "%d", a - m }')
 
-  # Failing endpoints are listed one a line after the end-point header
+  # Failing endpoints are listed one a line after each end-point header
   failing=$(awk '
     /^== after repair/ { after = 1 }
     after && /^Endpoint +Required/ { list = 1; next }
     list && /\(VIOLATED\)/ { count++ }
     END { print count + 0 }' "$rpt")
+  path=$(awk '/^worst path / { sub(/^worst path /, ""); print; exit }' "$rpt")
 
-  # The register-to-register or port path with the smallest slack
-  path=$(awk '
-    /^== after repair/ { after = 1 }
-    after && /^Startpoint:/ { start = $2 }
-    after && /^Endpoint:/ { end = $2 }
-    after && /^Path Group:/ { group = $3 }
-    after && group == "clk" && /slack \((MET|VIOLATED)\)/ { print start " -> " end; exit }' "$rpt")
-  printf '%-22s %9s %6s %10s %11s %10s %12s %9s  %s\n' "$unit" "$cells" "$macros" "$area" "$before" "$slack" "$tns" "$failing" "$path"
+  # Synthesis runs in parallel, so its time is the wall clock up to the
+  # netlists less the wait for the lock, and the peak is the largest run.
+  read -r peak minutes <<< "$(awk '
+    $1 == "synthesis" { wall += $2; next }
+    $1 == "lock_wait" { wall -= $2; next }
+    $1 == "timing" { wall += $2 }
+    $3 > peak { peak = $3 }
+    END { printf "%.1f %.0f", peak / 1048576, wall / 60 }' "$usage")"
+  for figure in "$cells" "$area" "$slack" "$tns" "$path"; do
+    if [ -z "$figure" ]; then
+      printf '%-12s %s\n' "$unit" "report lacks a figure"
+      status=1
+      continue 2
+    fi
+  done
+  printf '%-12s %9s %6s %10s %10s %10s %12s %8s %7s %7s  %s\n' "$unit" "$cells" "$macros" "$area" "$placed" \
+    "$slack" "$tns" "$failing" "$peak" "$minutes" "$path"
   if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
     status=1
   fi

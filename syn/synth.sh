@@ -1,8 +1,16 @@
 #!/usr/bin/env bash
-# Synthesize one unit on ASAP7, buffer and size it, and time it at 400 MHz: syn/synth.sh <unit> <output dir>
+# Synthesize one unit on ASAP7 and time it placed at 400 MHz: syn/synth.sh <unit> <output dir> [part...]
 set -euo pipefail
 unit=$1
 out=$2
+shift 2
+parts="$*"
+parallel=${SYN_JOBS:-2}
+yosys_cap=${SYN_YOSYS_GB:-4}
+limit=${SYN_TIMEOUT:-3000}
+openroad_cap=${SYN_OPENROAD_GB:-4}
+big_lock=${SYN_BIG_LOCK:-}
+big_parts=${SYN_BIG_PARTS:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 nldm=$platform/lib/NLDM
@@ -26,32 +34,43 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
 done
 seq_lib=$out/SEQ_RVT_SS_nldm_220123.lib
 
-# A unit named design.instance is one instance of the design, synthesized
-# with the parameters it has there and renamed design_instance.
-design=${unit%%.*}
-top=$unit
-select_top="hierarchy -top $design"
-if [[ $unit == *.* ]]; then
-  top=${unit//./_}
-  yosys -q -p "read_slang -f $root/rtl/rz_scc.f --top $design --best-effort-hierarchy; \
-    hierarchy -top $design; tee -q -o $out/modules.txt ls" > /dev/null
-  part=$(awk -v suffix="\$$unit" '{ n = length($1); k = length(suffix); if (n > k && substr($1, n - k + 1) == suffix) print $1 }' "$out/modules.txt")
-  [ -n "$part" ] || { echo "no module for $unit"; exit 1; }
-  select_top="hierarchy -top $design; hierarchy -top $part; rename $part $top"
-fi
+# Tool runs are timed, with their peak memory, one line a run in usage.txt.
+# The time limit counts tool time, not the wait for the lock.
+: > "$out/usage.txt"
+run() {
+  local step=$1
+  shift
+  (( SECONDS < limit )) || { echo "$step: out of time"; return 1; }
+  /usr/bin/time -f "$step %e %M" -a -o "$out/usage.txt" "$@"
+}
+
+# slang names every instance's module after its path, so identical instances
+# get modules of their own. The parts below are synthesized once, from their
+# first instance, and every instance is linked to that netlist.
+read_rtl="read_slang -f $root/rtl/rz_scc.f --top $unit --best-effort-hierarchy; hierarchy -top $unit"
+run modules yosys -q -p "$read_rtl; tee -q -o $out/modules.txt ls" > /dev/null
+declare -A part_first
+part_map=""
+for part in $parts; do
+  modules=$(awk -v prefix="$part" 'index($1, prefix "$") == 1 { print $1 }' "$out/modules.txt" | sort -V)
+  [ -n "$modules" ] || { echo "no instance of $part in $unit"; exit 1; }
+  first=$(head -n 1 <<< "$modules")
+  part_first[$part]=$first
+  part_map="$part_map rename $first $part; blackbox $part;"
+  for module in $modules; do
+    part_map="$part_map chtype -map $module $part;"
+  done
+done
 
 # Large RAMs
-yosys -q -l "$out/rams.log" -p "read_slang -f $root/rtl/rz_scc.f --top $design --best-effort-hierarchy; \
-  $select_top; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2" > /dev/null
+run rams yosys -q -l "$out/rams.log" -p "$read_rtl; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2" > /dev/null
 awk '/^module / { module = substr($2, 2) }
      /parameter .WIDTH / { width = $3 }
      /parameter .SIZE / { size = $3; if (size * width > 4096) print module, size, width }' \
   "$out/rams.txt" > "$out/macros.txt"
 
 # Each large RAM becomes a black box cell with the timing of the platform
-# fakeram macros (clock to output 218 ps, setup and hold 50 ps). The L2 data
-# RAM gets a byte write mask pin with the same timing, although the ASAP7
-# fakeram has none.
+# fakeram macros (clock to output 218 ps, setup and hold 50 ps).
 bb_modules=""
 bb_types=""
 index=0
@@ -90,7 +109,7 @@ index=0
     for pin in $inputs $buses; do
       name=${pin%%:*}
       if [[ $pin == *:* ]]; then
-        kind=data; [[ $name == *addr* ]] && kind=addr; [[ $name == byte_en_i ]] && kind=mask
+        kind=data; [[ $name == *addr* ]] && kind=addr
         echo "    bus ($name) { bus_type : ${cell}_$kind; direction : input; capacitance : 5;"
       else
         echo "    pin ($name) { direction : input; capacitance : 5;"
@@ -155,70 +174,84 @@ index=0
   echo "END LIBRARY"
 } > "$out/macros.lef"
 
-# Synthesis keeps the hierarchy and maps every module with ABC on its own,
-# because ABC does not finish on the flattened bank. The remaining small
-# memories are mapped to flops straight away, because the write-retire
-# buffer's array has 265 write ports and Yosys's memory optimisation stalls
-# on it.
+
+# Every part and the rest of the unit, the glue, are mapped in runs of their
+# own, two at a time and each under 4 GB, because ABC does not finish on the
+# flattened bank and one Yosys run of the whole bank does not fit in memory.
+# A big part gets the memory of OpenROAD and runs alone on the machine. The
+# remaining small memories are mapped to flops straight away, because the
+# write-retire buffer's array has 265 write ports and Yosys's memory
+# optimisation stalls on it.
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 printf '%s\n' strash dc2 'map {D}' topo > "$out/abc.script"
 abc_libs=""
 for lib in $libs; do abc_libs="$abc_libs -liberty $lib"; done
-yosys -q -l "$out/synth.log" -p "read_slang -f $root/rtl/rz_scc.f --top $design --best-effort-hierarchy; \
-  $select_top; ${bb_modules:+blackbox $bb_modules;} \
-  proc; memory_collect; memory_map; opt_clean; \
-  synth -top $top -noabc; $bb_types autoname t:\$_*DFF*; \
+map="proc; memory_collect; memory_map; opt_clean"
+finish="$bb_types autoname t:\$_*DFF*; \
   dfflibmap -liberty $seq_lib $dont_use; \
   abc -script $out/abc.script -D 2500 $abc_libs $dont_use; \
   opt_clean -purge; \
   hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
-  setundef -zero; splitnets -ports; opt_clean -purge; \
-  tee -q -o $out/stat.txt stat -top $top $abc_libs; \
-  write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v" > /dev/null
+  setundef -zero"
+
+synth_part() {
+  local part=$1
+  local cap=$2
+  run "synth_$part" timeout $((limit - SECONDS)) /work/tools/memcap "$cap" yosys -q -l "$out/synth_$part.log" -p "$read_rtl; ${bb_modules:+blackbox $bb_modules;} \
+    hierarchy -top ${part_first[$part]}; rename ${part_first[$part]} $part; \
+    $map; synth -top $part -noabc; $finish; opt_clean -purge; \
+    tee -q -o $out/stat_$part.txt stat -top $part $abc_libs; \
+    write_verilog -noattr -noexpr -nohex -nodec $out/part_$part.v" > /dev/null
+}
+
+synth_glue() {
+  run synth_glue timeout $((limit - SECONDS)) /work/tools/memcap "$yosys_cap" yosys -q -l "$out/synth.log" -p "$read_rtl; ${bb_modules:+blackbox $bb_modules;} \
+    $part_map hierarchy -top $unit; \
+    $map; synth -top $unit -flatten -noabc; $finish; splitnets -ports; opt_clean -purge; \
+    tee -q -o $out/stat.txt stat -top $unit $abc_libs; \
+    write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v" > /dev/null
+}
+
+failed=0
+for part in $parts glue; do
+  [[ " $big_parts " == *" $part "* ]] && continue
+  while (( $(jobs -rp | wc -l) >= parallel )); do
+    wait -n || failed=1
+  done
+  if [ "$part" = glue ]; then synth_glue & else synth_part "$part" "$yosys_cap" & fi
+done
+while (( $(jobs -rp | wc -l) > 0 )); do
+  wait -n || failed=1
+done
+(( failed == 0 )) || { echo "synthesis of $unit failed"; exit 1; }
+
+# The lock is held from the big parts to the end of timing
+if [ -n "$big_lock" ]; then
+  exec 9> "$big_lock"
+  waited=$SECONDS
+  flock 9
+  echo "lock_wait $((SECONDS - waited))" >> "$out/usage.txt"
+fi
+for part in $big_parts; do
+  synth_part "$part" "$openroad_cap" || { echo "synthesis of $unit failed"; exit 1; }
+done
+echo "synthesis $SECONDS" >> "$out/usage.txt"
 echo "synthesis done after $SECONDS s"
 
-# Buffering, sizing and timing at 2.5 ns. Nothing is placed, so wires carry no
-# parasitics and every figure counts pin loads only. Ports get no external
-# delay, so only paths inside the unit and through its ports within one cycle
-# are checked.
+# Placement and timing
+netlists=""
+for part in $parts; do netlists="$netlists $out/part_$part.v"; done
+netlists="$netlists $out/netlist.v"
 lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $out/macros.lef"
-cat > "$out/repair.tcl" <<TCL
-foreach lef [list $lefs] { read_lef \$lef }
-foreach lib [list $libs $out/macros.lib] { read_liberty \$lib }
-read_verilog $out/netlist.v
-link_design $top
-create_clock -name clk -period 2500 [get_ports clk_i]
-set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
-set_output_delay 0 -clock clk [all_outputs]
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
-# The layer values only bound the buffer spacing, and no parasitics are estimated
-source $platform/setRC.tcl
-
-puts "== before repair"
-puts "instances [llength [get_cells *]]"
-report_worst_slack -max -digits 1
-report_tns -digits 1
-report_design_area
-
-# Buffer the ports so that a high-fanout input is repaired like any other net.
-# The buffer trees need locations, so the cells get the global placer's
-# initial placement, which is quick.
-buffer_ports -inputs -outputs
-source $platform/openRoad/make_tracks.tcl
-place_pins -hor_layers M4 -ver_layers M5 -min_distance 1 -min_distance_in_tracks
-global_placement -skip_nesterov_place
-set_max_fanout 16 [current_design]
-repair_design
-repair_timing -setup -setup_margin 0 -repair_tns 100
-
-puts "== after repair"
-puts "instances [llength [get_cells *]]"
-report_design_area
-report_checks -path_delay max -digits 1 -fields {fanout cap slew}
-report_worst_slack -max -digits 1
-report_tns -digits 1
-report_checks -path_delay max -format end -group_path_count 100000 -slack_max 0 -digits 1
+cat > "$out/timing_run.tcl" <<TCL
+set unit $unit
+set libs [list $libs $out/macros.lib]
+set lefs [list $lefs]
+set netlists [list $netlists]
+set platform $platform
+set syn_dir $root/syn
+source $root/syn/timing.tcl
 TCL
-openroad -no_init -no_splash -exit "$out/repair.tcl" > "$out/timing.rpt" 2>&1
+run timing timeout $((limit - SECONDS)) /work/tools/memcap "$openroad_cap" \
+  openroad -no_init -no_splash -threads 3 -exit "$out/timing_run.tcl" > "$out/timing.rpt" 2>&1
 echo "timing done after $SECONDS s"
