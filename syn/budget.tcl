@@ -1,16 +1,23 @@
 # Port budgets between the units of rz_scc
 
 # Every port that crosses from one unit to another gets a share of the cycle
-# on each side, and a tenth of the cycle is kept for the wire between the two
+# on each side, and a tenth of the cycle is kept for each wire between two
 # units. A side is "flop" when its port goes straight to or from a flop or a
-# RAM, and "logic" when gates sit between the port and the flops. A logic
-# side facing a flop gets most of the cycle, and two sides of the same kind
-# split what is left evenly. A "const" port is tied at the top level.
+# RAM, "logic" when gates sit between the port and the flops, and "through"
+# when the port also has a path through gates to an output of its own unit.
+# A logic side facing a flop gets most of the cycle, and two sides of the
+# same kind split what is left evenly. A path through a unit crosses two
+# wires, so the logic at either end keeps 30% and the unit in the middle what
+# is left. A "const" port is tied at the top level.
 set rz_budget_own_share [dict create \
-    logic,flop  0.65 \
-    flop,logic  0.25 \
-    logic,logic 0.45 \
-    flop,flop   0.45]
+    logic,flop    0.65 \
+    flop,logic    0.25 \
+    logic,logic   0.45 \
+    flop,flop     0.45 \
+    logic,through 0.30 \
+    flop,through  0.25 \
+    through,logic 0.60 \
+    through,flop  0.65]
 
 # The far side can change no sooner than one flop's clock to output at the
 # fast corner (32 ps for DFFHQNx1), and a far flop's hold time is left to
@@ -24,134 +31,134 @@ set rz_budget_ports [dict create]
 # Outside the block, the CUs, the AXI slaves and the APB master are taken to
 # register their side.
 dict set rz_budget_ports rz_l1 {
-  rst_ni                 flop  flop
-  cu_req_valid_i         logic flop
-  cu_req_ready_o         logic flop
-  cu_req_i               logic flop
-  cu_rsp_valid_o         logic flop
-  cu_rsp_o               logic flop
-  xreq_valid_o           flop  logic
-  xreq_o                 logic flop
-  xreq_bank_o            flop  logic
-  xreq_lane_o            flop  logic
-  xreq_credit_normal_i   logic flop
-  xreq_credit_reserved_i logic flop
-  xrsp_valid_i           logic flop
-  xrsp_i                 logic flop
-  cfg_wcb_high_water_i   logic logic
-  cfg_wcb_age_limit_i    logic flop
-  flush_req_i            logic flop
-  flush_done_o           flop  logic
-  inval_req_i            logic logic
+  rst_ni                 flop    flop
+  cu_req_valid_i         logic   flop
+  cu_req_ready_o         through flop
+  cu_req_i               through flop
+  cu_rsp_valid_o         logic   flop
+  cu_rsp_o               logic   flop
+  xreq_valid_o           flop    logic
+  xreq_o                 logic   flop
+  xreq_bank_o            flop    logic
+  xreq_lane_o            flop    logic
+  xreq_credit_normal_i   logic   flop
+  xreq_credit_reserved_i logic   flop
+  xrsp_valid_i           logic   flop
+  xrsp_i                 logic   flop
+  cfg_wcb_high_water_i   logic   logic
+  cfg_wcb_age_limit_i    logic   flop
+  flush_req_i            logic   flop
+  flush_done_o           flop    logic
+  inval_req_i            logic   logic
 }
 
 dict set rz_budget_ports rz_xbar {
-  rst_ni                     flop  flop
-  cu_req_valid_i             logic flop
-  cu_req_i                   flop  logic
-  cu_req_bank_i              logic flop
-  cu_req_lane_i              logic flop
-  cu_req_credit_normal_o     flop  logic
-  cu_req_credit_reserved_o   flop  logic
-  bank_req_valid_o           flop  logic
-  bank_req_ready_i           logic logic
-  bank_req_o                 flop  logic
-  bank_req_lane_o            flop  logic
-  bank_done_valid_i          logic logic
-  bank_done_cu_i             logic flop
-  bank_done_lane_i           logic flop
-  bank_done_retry_i          logic flop
-  bank_rsp_valid_i           logic logic
-  bank_rsp_i                 flop  logic
-  bank_rsp_cu_i              logic logic
-  bank_rsp_lane_i            logic logic
-  bank_rsp_credit_normal_o   flop  logic
-  bank_rsp_credit_reserved_o flop  logic
-  cu_rsp_valid_o             flop  logic
-  cu_rsp_o                   flop  logic
+  rst_ni                     flop    flop
+  cu_req_valid_i             logic   flop
+  cu_req_i                   flop    logic
+  cu_req_bank_i              logic   flop
+  cu_req_lane_i              logic   flop
+  cu_req_credit_normal_o     flop    logic
+  cu_req_credit_reserved_o   flop    logic
+  bank_req_valid_o           flop    logic
+  bank_req_ready_i           logic   logic
+  bank_req_o                 flop    logic
+  bank_req_lane_o            flop    logic
+  bank_done_valid_i          logic   logic
+  bank_done_cu_i             logic   flop
+  bank_done_lane_i           logic   flop
+  bank_done_retry_i          logic   flop
+  bank_rsp_valid_i           logic   through
+  bank_rsp_i                 flop    through
+  bank_rsp_cu_i              logic   through
+  bank_rsp_lane_i            logic   through
+  bank_rsp_credit_normal_o   flop    through
+  bank_rsp_credit_reserved_o flop    through
+  cu_rsp_valid_o             flop    logic
+  cu_rsp_o                   flop    logic
 }
 
 dict set rz_budget_ports rz_l2_bank {
-  rst_ni                 flop  flop
-  bank_index_i           const const
-  xreq_valid_i           logic flop
-  xreq_ready_o           logic logic
-  xreq_i                 logic flop
-  xreq_lane_i            logic flop
-  xreq_done_valid_o      logic logic
-  xreq_done_cu_o         flop  logic
-  xreq_done_lane_o       flop  logic
-  xreq_done_retry_o      flop  logic
-  xrsp_valid_o           logic logic
-  xrsp_o                 logic flop
-  xrsp_cu_o              logic logic
-  xrsp_lane_o            logic logic
-  xrsp_credit_normal_i   logic flop
-  xrsp_credit_reserved_i logic flop
-  mem_rd_valid_o         logic logic
-  mem_rd_ready_i         logic logic
-  mem_rd_o               logic logic
-  mem_fill_valid_i       logic logic
-  mem_fill_i             flop  flop
-  mem_wb_valid_o         logic logic
-  mem_wb_ready_i         logic logic
-  mem_wb_o               logic logic
-  mem_drain_req_o        logic logic
-  mem_drain_done_i       logic flop
-  err_valid_o            logic logic
-  err_addr_o             flop  logic
-  err_cu_o               flop  logic
-  maint_req_i            logic flop
-  maint_invalidate_i     flop  flop
-  maint_done_o           flop  logic
-  event_promotion_o      logic flop
-  event_drain_cmd_o      logic flop
-  event_evict_pending_o  logic flop
+  rst_ni                 flop    flop
+  bank_index_i           const   const
+  xreq_valid_i           logic   flop
+  xreq_ready_o           logic   logic
+  xreq_i                 logic   flop
+  xreq_lane_i            logic   flop
+  xreq_done_valid_o      logic   logic
+  xreq_done_cu_o         flop    logic
+  xreq_done_lane_o       flop    logic
+  xreq_done_retry_o      flop    logic
+  xrsp_valid_o           through logic
+  xrsp_o                 through flop
+  xrsp_cu_o              through logic
+  xrsp_lane_o            through logic
+  xrsp_credit_normal_i   through flop
+  xrsp_credit_reserved_i through flop
+  mem_rd_valid_o         logic   through
+  mem_rd_ready_i         logic   through
+  mem_rd_o               logic   logic
+  mem_fill_valid_i       logic   logic
+  mem_fill_i             flop    flop
+  mem_wb_valid_o         logic   through
+  mem_wb_ready_i         logic   through
+  mem_wb_o               logic   logic
+  mem_drain_req_o        logic   logic
+  mem_drain_done_i       logic   flop
+  err_valid_o            logic   logic
+  err_addr_o             flop    logic
+  err_cu_o               flop    logic
+  maint_req_i            logic   flop
+  maint_invalidate_i     flop    flop
+  maint_done_o           flop    logic
+  event_promotion_o      logic   flop
+  event_drain_cmd_o      through flop
+  event_evict_pending_o  logic   flop
 }
 
 dict set rz_budget_ports rz_mem_port {
-  rst_ni         flop  flop
-  rd_valid_i     logic logic
-  rd_ready_o     logic logic
-  rd_i           logic logic
-  fill_valid_o   logic logic
-  fill_o         flop  flop
-  wb_valid_i     logic logic
-  wb_ready_o     logic logic
-  wb_i           logic logic
-  drain_req_i    logic logic
-  drain_done_o   flop  logic
-  axi_req_o      logic flop
-  axi_rsp_i      logic flop
-  rd_err_valid_o flop  logic
-  rd_err_addr_o  flop  logic
-  wr_err_valid_o flop  logic
-  wr_err_addr_o  flop  logic
+  rst_ni         flop    flop
+  rd_valid_i     through logic
+  rd_ready_o     through logic
+  rd_i           logic   logic
+  fill_valid_o   logic   logic
+  fill_o         flop    flop
+  wb_valid_i     through logic
+  wb_ready_o     through logic
+  wb_i           logic   logic
+  drain_req_i    logic   logic
+  drain_done_o   flop    logic
+  axi_req_o      logic   flop
+  axi_rsp_i      logic   flop
+  rd_err_valid_o flop    logic
+  rd_err_addr_o  flop    logic
+  wr_err_valid_o flop    logic
+  wr_err_addr_o  flop    logic
 }
 
 dict set rz_budget_ports rz_ctrl {
-  rst_ni                  flop  flop
-  apb_req_i               logic flop
-  apb_rsp_o               logic flop
-  irq_o                   logic flop
-  cfg_wcb_high_water_o    logic logic
-  cfg_wcb_age_limit_o     flop  logic
-  port_rd_err_valid_i     logic flop
-  port_rd_err_addr_i      logic flop
-  port_wr_err_valid_i     logic flop
-  port_wr_err_addr_i      logic flop
-  bank_err_valid_i        logic logic
-  bank_err_addr_i         logic flop
-  bank_err_cu_i           logic flop
-  l1_flush_req_o          flop  logic
-  l1_flush_done_i         logic flop
-  l1_inval_req_o          logic logic
-  bank_maint_req_o        flop  logic
-  bank_maint_invalidate_o flop  flop
-  bank_maint_done_i       logic flop
-  event_promotion_i       flop  logic
-  event_drain_cmd_i       flop  logic
-  event_evict_pending_i   flop  logic
+  rst_ni                  flop    flop
+  apb_req_i               through flop
+  apb_rsp_o               through flop
+  irq_o                   logic   flop
+  cfg_wcb_high_water_o    logic   logic
+  cfg_wcb_age_limit_o     flop    logic
+  port_rd_err_valid_i     logic   flop
+  port_rd_err_addr_i      logic   flop
+  port_wr_err_valid_i     logic   flop
+  port_wr_err_addr_i      logic   flop
+  bank_err_valid_i        logic   logic
+  bank_err_addr_i         logic   flop
+  bank_err_cu_i           logic   flop
+  l1_flush_req_o          flop    logic
+  l1_flush_done_i         logic   flop
+  l1_inval_req_o          logic   logic
+  bank_maint_req_o        flop    logic
+  bank_maint_invalidate_o flop    flop
+  bank_maint_done_i       logic   flop
+  event_promotion_i       flop    logic
+  event_drain_cmd_i       flop    through
+  event_evict_pending_i   flop    logic
 }
 
 # Sets the input and output delays of every port of the unit but the clock.
