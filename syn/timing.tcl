@@ -21,8 +21,7 @@ proc rz_report {title} {
 
 # Floorplan and global placement. The quadratic initial placement is
 # skipped and Nesterov stops at 20% overflow on a coarse bin grid, because
-# the initial placement alone took longer than all the rest on a 40,000-cell
-# unit.
+# the initial placement alone ran for over five minutes on the memory port.
 initialize_floorplan -utilization 50 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
 source $platform/openRoad/make_tracks.tcl
 source $platform/setRC.tcl
@@ -35,7 +34,9 @@ rz_report "placed"
 # Buffering and sizing
 set_max_fanout 16 [current_design]
 repair_design
-repair_timing -setup -setup_margin 0 -repair_tns 100
+# Only the worst paths are repaired, not every failing endpoint, to keep the
+# bank and the crossbar inside the time limit
+repair_timing -setup -setup_margin 0 -repair_tns 0
 estimate_parasitics -placement
 rz_report "after repair"
 report_checks -path_delay max -digits 1 -fields {fanout cap slew}
