@@ -14,7 +14,7 @@ for unit in "$@"; do
   if [ ! -f "$out/done" ] || [ ! -f "$rpt" ] || [ ! -f "$usage" ] || ! grep -q '^== after repair' "$rpt" \
       || ! grep -q '^timing ' "$usage" || ! grep -q '^synthesis ' "$usage" \
       || [ "$(grep -c '^worst slack max' "$rpt")" -ne 2 ] || [ "$(grep -c '^tns max' "$rpt")" -ne 2 ] \
-      || ! grep -q '^worst path ' "$rpt"; then
+      || ! grep -q '^worst path ' "$rpt" || ! grep -q '^== failing endpoints' "$rpt"; then
     printf '%-12s %s\n' "$unit" "not finished"
     status=1
     continue
@@ -34,10 +34,9 @@ for unit in "$@"; do
     END { print cells, area, slack, tns }' "$rpt")"
   area=$(awk -v a="$area" -v m="$macro_area" 'BEGIN { printf "%d", a - m }')
 
-  # Failing endpoints are listed one a line after each end-point header
+  # Failing endpoints are listed one a line at the end
   failing=$(awk '
-    /^== after repair/ { after = 1 }
-    after && /^Endpoint +Required/ { list = 1; next }
+    /^== failing endpoints/ { list = 1; next }
     list && /\(VIOLATED\)/ { count++ }
     END { print count + 0 }' "$rpt")
   path=$(awk '/^worst path / { sub(/^worst path /, ""); print; exit }' "$rpt")

@@ -61,4 +61,5 @@ foreach {name own far} [dict get $rz_budget_ports $unit] {
       [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
   }
 }
+puts "== failing endpoints"
 report_checks -path_delay max -format end -group_path_count 1000000 -slack_max 0 -digits 1
