@@ -5,8 +5,9 @@ SYN_UNITS ?= rz_ctrl rz_mem_port rz_l1 rz_l2_bank rz_xbar
 SYN_TIMEOUT ?= 3000
 SYN_JOBS ?= 2
 
-# Modules synthesized in runs of their own and linked into their unit
-SYN_PARTS_rz_l1 := rz_l1_array rz_l1_miss rz_l1_issue rz_l1_wcb rz_l1_front rz_l1_respond \
+# Modules synthesized in runs of their own and linked into their unit. The
+# L1's write-combining buffer takes longest, so it starts first.
+SYN_PARTS_rz_l1 := rz_l1_wcb rz_l1_array rz_l1_miss rz_l1_issue rz_l1_front rz_l1_respond \
 	rz_l1_sequencer rz_l1_fill rz_l1_drain
 SYN_PARTS_rz_l2_bank := rz_l2_tag_stage rz_l2_decide rz_l2_row_stage rz_l2_exec_stage rz_l2_data \
 	rz_l2_mshr rz_scope_detector rz_l2_walk rz_l2_tags rz_l2_rsp_queue rz_l2_wb_queue \
