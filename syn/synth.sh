@@ -230,7 +230,9 @@ if [ -n "$big_lock" ]; then
   exec 9> "$big_lock"
   waited=$SECONDS
   flock 9
-  echo "lock_wait $((SECONDS - waited))" >> "$out/usage.txt"
+  waited=$((SECONDS - waited))
+  limit=$((limit + waited))
+  echo "lock_wait $waited" >> "$out/usage.txt"
 fi
 for part in $big_parts; do
   synth_part "$part" "$openroad_cap" || { echo "synthesis of $unit failed"; exit 1; }
