@@ -2,291 +2,453 @@ Synthesis and timing
 ====================
 
 The design targets 400 MHz (a 2.5 ns clock) on ASAP7 at the slow corner (SS,
-0.63 V, 100 C) with the RVT cells. ``make synth`` synthesizes each unit on its
-own with Yosys and the slang front end, then buffers, sizes and times it with
-OpenROAD. The whole design is too large to take in one piece, and so is the
-crossbar at 16 CUs and 8 banks (about 1.8 million cells), so the crossbar is
-timed as one bank column (``rz_xbar_req_bank``) and one CU row
-(``rz_xbar_rsp_cu``). The whole L2 bank ran out of memory in Yosys, so it is
-timed instance by instance. A unit named ``rz_l2_bank.u_mshr`` is the
-bank's MSHR file, elaborated inside the bank so that it has the bank's
-parameters and then synthesized on its own. Every unit is built at the
-default configuration of 16 CUs and 8 banks.
+0.63 V, 100 C) with the RVT cells. ``make synth`` synthesizes each of the
+five units whole (``rz_ctrl``, ``rz_mem_port``, ``rz_l1``, ``rz_l2_bank`` and
+``rz_xbar``) at the default configuration of 16 CUs and 8 banks. Each unit
+is placed globally and timed with the wires estimated from that placement.
+Every port carries an input or output delay from one budget rule, so a path
+that runs from one unit into the next is checked in two halves that together
+fit one cycle.
 
 Flow
 ----
 
-``syn/synth.sh <unit> <dir>`` runs these steps:
+``syn/synth.sh <unit> <dir> [part...]`` runs these steps:
 
-1. Yosys reads ``rtl/rz_scc.f`` with ``read_slang`` and keeps the hierarchy.
-   Every module is mapped by ABC on its own (``strash``, ``dc2``, ``map``
-   with a 2,500 ps target), because ABC did not finish on the flattened
-   bank. Small memories are mapped to flops before ``synth`` runs, because
-   Yosys's memory optimisation stalls on the write-retire buffer's array.
+1. Yosys reads ``rtl/rz_scc.f`` with ``read_slang``. slang gives every
+   instance a module of its own, named after its path, so the crossbar's
+   eight bank columns are eight modules. A part is synthesized once, from its
+   first instance, and every instance of it is linked to that one netlist.
+   The rest of the unit (its glue) is flattened and synthesized with the
+   parts as black boxes. Every run maps with ABC (``strash``, ``dc2``,
+   ``map`` with a 2,500 ps target) and maps small memories to flops first,
+   because Yosys's memory optimisation stalls on the write-retire buffer's
+   array.
 2. A RAM wrapper that holds more than 4,096 bits becomes a black box with the
    timing of the platform's fakeram macros (218 ps clock to output, 50 ps
-   setup and hold) and no area. Only ``rz_ram_sp`` and ``rz_ram_1r1w`` are
-   large enough, among them the L2 data halves and the bank's saved-line
-   RAM. Neither has a write mask, like the fakeram.
-3. OpenROAD reads the netlist with the ASAP7 LEFs and libraries, sets up a
-   floorplan at 30% utilization and buffers every port. The cells get the
-   global placer's initial placement only, which gives buffer trees a rough
-   location and takes seconds. ``repair_design`` (maximum fanout 16, the
-   libraries' slew and capacitance limits) and ``repair_timing -setup`` then
-   run, and the timing is reported.
+   setup and hold) and no area. Neither has a write mask, like the fakeram.
+3. OpenROAD links the netlists into one flat design, sets up a floorplan at
+   50% utilization, places the pins on M4 and M5, buffers every port and
+   places the cells globally. The wires are then estimated from the placement
+   (``estimate_parasitics -placement``) with the platform's layer resistance
+   and capacitance, and the slack is reported as placed.
+4. ``repair_design`` (maximum fanout 16 and the libraries' slew and
+   capacitance limits) and ``repair_timing -setup`` run, the wires are
+   estimated again, and the final figures are reported.
 
-The wire model has no parasitics: delays come from pin capacitance and cell
-tables alone. The initial placement puts the cells in a tight cluster, so it
-says little about wire length, and estimating parasitics from it would not
-be more honest. Real wires will cost some of the slack reported here, most of
-all on the long nets between a unit's ports and its storage.
+.. list-table::
+   :header-rows: 1
 
-Ports have no external delay, so a path from an input to a flop or from a
-flop to an output gets the whole cycle inside the unit. Paths that cross two
-units in one cycle (for example the L1's request flit into the crossbar's
-crosspoint buffers) are therefore not checked as a whole. The reset input is
-timed through its recovery checks once it is buffered.
+   * - Unit
+     - Parts
+   * - ``rz_ctrl``
+     - none
+   * - ``rz_mem_port``
+     - none
+   * - ``rz_l1``
+     - ``rz_l1_array``, ``rz_l1_miss``, ``rz_l1_issue``, ``rz_l1_wcb``,
+       ``rz_l1_front``, ``rz_l1_respond``, ``rz_l1_sequencer``,
+       ``rz_l1_fill``, ``rz_l1_drain``
+   * - ``rz_l2_bank``
+     - ``rz_l2_tag_stage``, ``rz_l2_decide``, ``rz_l2_row_stage``,
+       ``rz_l2_exec_stage``, ``rz_l2_data``, ``rz_l2_mshr``,
+       ``rz_scope_detector``, ``rz_l2_walk``, ``rz_l2_tags``,
+       ``rz_l2_rsp_queue``, ``rz_l2_wb_queue``, ``rz_l2_walk_turn``
+   * - ``rz_xbar``
+     - ``rz_xbar_req_bank`` (8 instances), ``rz_xbar_rsp_cu`` (16 instances)
 
-``syn/report.sh`` prints one line per unit from the reports in
-``build/syn/<unit>/timing.rpt``. It fails a unit that did not finish or whose
-report lacks a figure, and it exits non-zero when a slack is negative.
-Every unit has 20 minutes (``SYN_TIMEOUT``), and the units run one after the
-other.
+Splitting a unit into parts only bounds the memory of each Yosys run. The
+timing run sees the whole unit flat, with the glue and every path between
+two parts. We keep the instances of a part identical, which holds because
+identical units take their index as an input port, not a parameter.
+
+Global placement skips the quadratic initial placement and stops at 20%
+overflow on a 64 by 64 bin grid. With the defaults, the initial placement of
+the memory port alone ran for over five minutes without finishing, while
+these settings placed it in under three. The cells are spread well enough at
+that point for the wire estimate, and no cell is legalized.
+
+The clock is ideal. ``syn/unit.sdc`` keeps 100 ps of the cycle for setup as
+skew and jitter, and 60 ps for hold as skew. Hold is printed for reference
+only, because there is no clock tree and only the slow corner is read here.
+
+Every Yosys run is capped at 4 GB and two run at a time (``SYN_JOBS``). The
+bank's data array (``rz_l2_data``) needs more, because of the write-retire
+buffer, so it runs capped at 14 GB while the unit holds the machine's lock
+for large runs. The OpenROAD runs of ``rz_l2_bank`` and ``rz_xbar`` take the
+same lock and cap, and the other units run OpenROAD under 4 GB. A unit gets
+50 minutes of tool time (``SYN_TIMEOUT``), not counting the wait for the
+lock.
+
+Port budgets
+------------
+
+A port between two units carries paths that start in one unit and end in
+the other, so the cycle is shared between them. We call a side of a port
+*flop* when the port is driven straight from a flop or RAM, or goes straight
+into one, *logic* when gates sit between the port and the flops, and
+*through* when the port also reaches an output of its own unit through
+gates in the same cycle. A tenth of the cycle is kept for each wire between
+two units, and the rest is split by this rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - This side
+     - Far side
+     - This side's share
+     - External delay at 2.5 ns
+   * - logic
+     - flop
+     - 65%
+     - 875 ps
+   * - flop
+     - logic
+     - 25%
+     - 1,875 ps
+   * - logic
+     - logic
+     - 45%
+     - 1,375 ps
+   * - flop
+     - flop
+     - 45%
+     - 1,375 ps
+   * - logic
+     - through
+     - 30%
+     - 1,750 ps
+   * - flop
+     - through
+     - 25%
+     - 1,875 ps
+   * - through
+     - logic
+     - 60%
+     - 1,000 ps
+   * - through
+     - flop
+     - 65%
+     - 875 ps
+
+The external delay is the part of the cycle that the unit does not own, and
+it is set as the input delay of an input and the output delay of an output.
+For example, the L1's request flit (``xreq_o``) is read through the issue
+stage's registered pick, a mux over the WCB lines and the miss entries, so
+the L1 side is logic. The crossbar writes the flit straight into its
+crosspoint buffers, so that side is a flop. The L1 gets 65% of the cycle for
+its mux, and the crossbar 25% for the fan-out to its eight bank columns. The
+valid, bank and lane beside the flit come from flops in the L1 and feed the
+crossbar's send decode, so there the split is the other way around.
+
+A path through a unit crosses two wires between units. The memory port's
+write-back ready (``wb_ready_o``) is its arbiter's grant of the banks'
+``wb_valid_i``, so a bank's valid logic, the port's arbiter and the bank's
+ready logic share one cycle. The two bank sides get 30% each, the two wires
+10% each, and the port keeps 20% for the arbiter (2,500 ps less two external
+delays of 1,000 ps). Its other paths from ``wb_valid_i`` to flops get 60%.
+The bank's response channel is the other path of this kind, from the
+crossbar's credit flops through the bank's response select to the crossbar's
+send decode. We found the paths through a unit in the elaborated design
+before mapping (every input that reaches an output through gates), and the
+timing runs of the memory port and the control block report the same
+paths.
+
+The minimum delays are 30 ps at an input, about the fastest clock to output
+of a flop at the fast corner, and 0 ps at an output, where the far flop's
+hold time is left to the clock uncertainty.
+
+``syn/budget.tcl`` holds the rule and the class of every port, and
+``rz_budget_apply <unit> <clock>`` sets the delays. It stops with an error
+when a port of the unit has no class or matches two, so a new port cannot
+go untimed. A layout flow can source the same file. The reset (``rst_ni``)
+comes from the reset synchronizer's flop and reaches asynchronous flop pins,
+so it is flop on both sides and timed by the recovery checks. ``bank_index_i``
+is tied to a constant at the top level and is a false path.
+
+Outside the block, the CUs, the AXI slaves and the APB master are taken to
+register their side, and the few gates in ``rz_scc`` that hold the block's
+readies low until reset ends are not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Ports
+     - Class
+   * - ``rz_l1``
+     - ``cu_req_i``, ``cu_req_ready_o``
+     - through
+   * - ``rz_l1``
+     - ``cu_req_valid_i``, ``cu_rsp_valid_o``, ``cu_rsp_o``
+     - logic
+   * - ``rz_mem_port``
+     - ``axi_req_o``, ``axi_rsp_i``
+     - logic
+   * - ``rz_ctrl``
+     - ``apb_req_i``, ``apb_rsp_o``
+     - through
+   * - ``rz_ctrl``
+     - ``irq_o``
+     - logic
+
+The ports between units are listed below with the driving unit first. The
+shares are in percent of the cycle.
+
+.. csv-table::
+   :header: Driver, Port, Class, Receiver, Port, Class, Driver share, Receiver share
+
+   ``rz_l1``, ``xreq_valid_o``, flop, ``rz_xbar``, ``cu_req_valid_i``, logic, 25, 65
+   ``rz_l1``, ``xreq_o``, logic, ``rz_xbar``, ``cu_req_i``, flop, 65, 25
+   ``rz_l1``, ``xreq_bank_o``, flop, ``rz_xbar``, ``cu_req_bank_i``, logic, 25, 65
+   ``rz_l1``, ``xreq_lane_o``, flop, ``rz_xbar``, ``cu_req_lane_i``, logic, 25, 65
+   ``rz_xbar``, ``cu_req_credit_normal_o``, flop, ``rz_l1``, ``xreq_credit_normal_i``, logic, 25, 65
+   ``rz_xbar``, ``cu_req_credit_reserved_o``, flop, ``rz_l1``, ``xreq_credit_reserved_i``, logic, 25, 65
+   ``rz_xbar``, ``cu_rsp_valid_o``, flop, ``rz_l1``, ``xrsp_valid_i``, logic, 25, 65
+   ``rz_xbar``, ``cu_rsp_o``, flop, ``rz_l1``, ``xrsp_i``, logic, 25, 65
+   ``rz_xbar``, ``bank_req_valid_o``, flop, ``rz_l2_bank``, ``xreq_valid_i``, logic, 25, 65
+   ``rz_xbar``, ``bank_req_o``, flop, ``rz_l2_bank``, ``xreq_i``, logic, 25, 65
+   ``rz_xbar``, ``bank_req_lane_o``, flop, ``rz_l2_bank``, ``xreq_lane_i``, logic, 25, 65
+   ``rz_xbar``, ``bank_rsp_credit_normal_o``, flop, ``rz_l2_bank``, ``xrsp_credit_normal_i``, through, 25, 65
+   ``rz_xbar``, ``bank_rsp_credit_reserved_o``, flop, ``rz_l2_bank``, ``xrsp_credit_reserved_i``, through, 25, 65
+   ``rz_l2_bank``, ``xreq_ready_o``, logic, ``rz_xbar``, ``bank_req_ready_i``, logic, 45, 45
+   ``rz_l2_bank``, ``xreq_done_valid_o``, logic, ``rz_xbar``, ``bank_done_valid_i``, logic, 45, 45
+   ``rz_l2_bank``, ``xreq_done_cu_o``, flop, ``rz_xbar``, ``bank_done_cu_i``, logic, 25, 65
+   ``rz_l2_bank``, ``xreq_done_lane_o``, flop, ``rz_xbar``, ``bank_done_lane_i``, logic, 25, 65
+   ``rz_l2_bank``, ``xreq_done_retry_o``, flop, ``rz_xbar``, ``bank_done_retry_i``, logic, 25, 65
+   ``rz_l2_bank``, ``xrsp_valid_o``, through, ``rz_xbar``, ``bank_rsp_valid_i``, logic, 60, 30
+   ``rz_l2_bank``, ``xrsp_o``, through, ``rz_xbar``, ``bank_rsp_i``, flop, 65, 25
+   ``rz_l2_bank``, ``xrsp_cu_o``, through, ``rz_xbar``, ``bank_rsp_cu_i``, logic, 60, 30
+   ``rz_l2_bank``, ``xrsp_lane_o``, through, ``rz_xbar``, ``bank_rsp_lane_i``, logic, 60, 30
+   ``rz_l2_bank``, ``mem_rd_valid_o``, logic, ``rz_mem_port``, ``rd_valid_i``, through, 30, 60
+   ``rz_l2_bank``, ``mem_rd_o``, logic, ``rz_mem_port``, ``rd_i``, logic, 45, 45
+   ``rz_l2_bank``, ``mem_wb_valid_o``, logic, ``rz_mem_port``, ``wb_valid_i``, through, 30, 60
+   ``rz_l2_bank``, ``mem_wb_o``, logic, ``rz_mem_port``, ``wb_i``, logic, 45, 45
+   ``rz_l2_bank``, ``mem_drain_req_o``, logic, ``rz_mem_port``, ``drain_req_i``, logic, 45, 45
+   ``rz_mem_port``, ``rd_ready_o``, through, ``rz_l2_bank``, ``mem_rd_ready_i``, logic, 60, 30
+   ``rz_mem_port``, ``fill_valid_o``, logic, ``rz_l2_bank``, ``mem_fill_valid_i``, logic, 45, 45
+   ``rz_mem_port``, ``fill_o``, flop, ``rz_l2_bank``, ``mem_fill_i``, flop, 45, 45
+   ``rz_mem_port``, ``wb_ready_o``, through, ``rz_l2_bank``, ``mem_wb_ready_i``, logic, 60, 30
+   ``rz_mem_port``, ``drain_done_o``, flop, ``rz_l2_bank``, ``mem_drain_done_i``, logic, 25, 65
+   ``rz_l2_bank``, ``err_valid_o``, logic, ``rz_ctrl``, ``bank_err_valid_i``, logic, 45, 45
+   ``rz_l2_bank``, ``err_addr_o``, flop, ``rz_ctrl``, ``bank_err_addr_i``, logic, 25, 65
+   ``rz_l2_bank``, ``err_cu_o``, flop, ``rz_ctrl``, ``bank_err_cu_i``, logic, 25, 65
+   ``rz_l2_bank``, ``maint_done_o``, flop, ``rz_ctrl``, ``bank_maint_done_i``, logic, 25, 65
+   ``rz_l2_bank``, ``event_promotion_o``, logic, ``rz_ctrl``, ``event_promotion_i``, flop, 65, 25
+   ``rz_l2_bank``, ``event_drain_cmd_o``, through, ``rz_ctrl``, ``event_drain_cmd_i``, flop, 65, 25
+   ``rz_l2_bank``, ``event_evict_pending_o``, logic, ``rz_ctrl``, ``event_evict_pending_i``, flop, 65, 25
+   ``rz_ctrl``, ``bank_maint_req_o``, flop, ``rz_l2_bank``, ``maint_req_i``, logic, 25, 65
+   ``rz_ctrl``, ``bank_maint_invalidate_o``, flop, ``rz_l2_bank``, ``maint_invalidate_i``, flop, 45, 45
+   ``rz_mem_port``, ``rd_err_valid_o``, flop, ``rz_ctrl``, ``port_rd_err_valid_i``, logic, 25, 65
+   ``rz_mem_port``, ``rd_err_addr_o``, flop, ``rz_ctrl``, ``port_rd_err_addr_i``, logic, 25, 65
+   ``rz_mem_port``, ``wr_err_valid_o``, flop, ``rz_ctrl``, ``port_wr_err_valid_i``, logic, 25, 65
+   ``rz_mem_port``, ``wr_err_addr_o``, flop, ``rz_ctrl``, ``port_wr_err_addr_i``, logic, 25, 65
+   ``rz_ctrl``, ``cfg_wcb_high_water_o``, logic, ``rz_l1``, ``cfg_wcb_high_water_i``, logic, 45, 45
+   ``rz_ctrl``, ``cfg_wcb_age_limit_o``, flop, ``rz_l1``, ``cfg_wcb_age_limit_i``, logic, 25, 65
+   ``rz_ctrl``, ``l1_flush_req_o``, flop, ``rz_l1``, ``flush_req_i``, logic, 25, 65
+   ``rz_ctrl``, ``l1_inval_req_o``, logic, ``rz_l1``, ``inval_req_i``, logic, 45, 45
+   ``rz_l1``, ``flush_done_o``, flop, ``rz_ctrl``, ``l1_flush_done_i``, logic, 25, 65
 
 Results
 -------
 
-The figures below come from ``make synth`` with the reports in
-``build/syn``, printed by ``syn/report.sh``. The slack is the worst setup
-slack after ``repair_timing``, and a unit that did not finish inside its
-time limit is marked so.
+The figures below come from ``make synth``, which prints them with
+``syn/report.sh`` from the reports in ``build/syn/<unit>``. The slack as
+placed is the worst setup slack with the placement's wires before buffering
+and sizing, where single gates still drive hundreds of loads. The worst
+setup slack and the total negative slack are those after ``repair_timing``.
+The peak memory is that of the largest single Yosys or OpenROAD run, and the
+time is the wall-clock time of the unit on the shared machine, less any wait
+for the lock. The machine's load average stayed between 20 and 30 on 8 cores
+while these ran.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
+     - RAM black boxes
      - Area without RAMs (um2)
-     - Slack before buffering (ps)
+     - Slack as placed (ps)
      - Worst setup slack (ps)
      - Total negative slack (ps)
+     - Failing endpoints
+     - Peak memory (GB)
+     - Time (min)
      - Worst path
    * - ``rz_ctrl``
-     - 3,984
-     - 421
-     - -247.7
-     - +1,078.7
-     - 0.0
-     - ``apb_req_i[51]`` to ``event_count_q_$_DFF_PN0__Q_64``
+     - 3,977
+     - 0
+     - 423
+     - -2,031.5
+     - -6.4
+     - -26.0
+     - 7
+     - 0.2
+     - 2
+     - ``bank_err_valid_i[7]`` to ``capture_addr_q_$_DFFE_PN0P__Q_16/D``
    * - ``rz_mem_port``
-     - 40,292
-     - 5,684
-     - -8,777.4
-     - +501.9
-     - 0.0
-     - ``u_owt/valid_q_$_DFF_PN0__Q_3`` to ``u_owt/tag_q[27]_$_DFFE_PP__Q``
+     - 40,444
+     - 3
+     - 5,624
+     - -6,984.0
+     - -79.5
+     - -1,112.4
+     - 41
+     - 0.5
+     - 6
+     - ``wb_valid_i[0]`` to ``wb_ready_o[1]``
    * - ``rz_l1``
-     - 208,320
-     - 28,307
-     - -118,507.4
-     - -1.1
-     - -1.1
-     - ``u_miss/state_q_$_DFF_PN0__Q_33`` to ``u_array/g_tag[3].u_tag_ram/memory_q[8]_$_DFFE_PP__Q_23``
-   * - ``rz_xbar_req_bank``
-     - 166,909
-     - 24,725
-     - -30,451.5
-     - +801.4
-     - 0.0
-     - ``u_arb_normal/priority_q_$_DFFE_PN1P__Q`` to ``offer_q_$_DFFE_PP__Q_387``
-   * - ``rz_xbar_rsp_cu``
-     - 69,478
-     - 10,247
-     - -14,758.0
-     - +1,214.1
-     - 0.0
-     - ``g_bank[0].u_xpoint/u_normal/count_q_$_DFFE_PN0P__Q_1`` to ``rsp_q_$_DFFE_PP__Q_431``
-   * - ``rz_l2_bank.u_tag_stage``
-     - 14,594
-     - 1,754
-     - -23,012.0
-     - +1,270.9
-     - 0.0
-     - ``t_req_q_$_DFFE_PP__Q_638`` to ``d_req_q_$_DFFE_PP__Q_307``
-   * - ``rz_l2_bank.u_decide``
-     - 7,172
-     - 669
-     - -2,797.7
-     - +707.1
-     - 0.0
-     - ``req_i[623]`` to ``line_state_o[1]``
-   * - ``rz_l2_bank.u_row_stage``
-     - 15,120
-     - 2,035
-     - -13,667.9
-     - +1,555.1
-     - 0.0
-     - ``dirty_write_i`` to ``m_dirty_row_q_$_DFFE_PP__Q_73``
-   * - ``rz_l2_bank.u_exec_stage``
-     - 24,219
-     - 2,722
-     - -10,696.4
-     - +9.7
-     - 0.0
-     - ``a_req_q_$_DFFE_PP__Q_589`` to ``m_line_o[447]``
-   * - ``rz_l2_bank.u_data``
-     - 56,188
-     - 7,070
-     - -21,790.3
-     - +1,036.3
-     - 0.0
-     - ``read_i`` to ``g_sub[2].g_half[1].u_ram``
-   * - ``rz_l2_bank.u_mshr``
-     - 57,147
-     - 7,842
-     - -24,271.8
-     - +9.3
-     - 0.0
-     - ``u_ready_fifo/read_ptr_q_$_DFFE_PN0P__Q_2`` to ``u_ready_fifo/storage_q[10]_$_DFFE_PP__Q_2``
-   * - ``rz_l2_bank.u_detector``
-     - 88,534
-     - 12,075
-     - -41,728.9
-     - +48.4
-     - 0.0
-     - ``d_copy_q_$_DFFE_PN0P__Q_97`` to ``u_promo/fresh_q_$_DFF_PN0__Q_798``
-   * - ``rz_l2_bank.u_walk``
-     - 5,817
-     - 671
-     - -4,600.3
-     - +1,758.3
-     - 0.0
-     - ``state_q_$_DFFE_PN0P__Q_1`` to ``left_q_$_DFF_PN0__Q_2``
-   * - ``rz_l2_bank.u_tags``
-     - 53,198
-     - 5,914
-     - -31,359.9
-     - +1,433.3
-     - 0.0
-     - ``update_set_i[2]`` to ``plru_q_$_DFFE_PN0P__Q_458``
-   * - ``rz_l2_bank.u_rsp_queue``
-     - 39,177
-     - 5,006
-     - -22,668.2
-     - +12.9
-     - 0.0
-     - ``valid_q_$_DFF_PN0__Q_1`` to ``cu_count_o[43]``
-   * - ``rz_l2_bank.u_wb_queue``
-     - 12,983
-     - 1,786
-     - -4,881.7
-     - +1,830.7
-     - 0.0
-     - ``tail_q_$_DFFE_PN0P__Q_1`` to ``data_q[0]_$_DFFE_PP__Q_360``
-   * - ``rz_l2_bank.u_walk_turn``
-     - 694
-     - 84
-     - +1,472.0
-     - +1,472.0
-     - 0.0
-     - ``u_turn_arb/priority_q_$_DFFE_PN1P__Q`` to ``owed_q_$_DFF_PN0__Q_11``
+     - not finished in ``make synth``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rz_l2_bank``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rz_xbar``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
 
-Timing fixes
-------------
+``rz_l1`` did not finish inside its 50 minutes in ``make synth``. Yosys
+took 37 minutes of it, nearly all in the write-combining buffer
+(``rz_l1_wcb``, 3.4 GB), which took 18 minutes in another run on the same
+machine under a lighter load. The OpenROAD step was then run by hand on the
+same netlists with the same script, and had not finished when this was
+written.
 
-We fixed the paths that limited the slack after buffering, worst first. Each
-fix keeps the unit's latency and its tests.
+``rz_l2_bank`` did not finish. Its eleven small parts were synthesized in
+runs under 4 GB, but the data array (``rz_l2_data``) was stopped at 4.2 GB
+after 6 minutes, so it needs the machine's lock for large runs, and the lock
+was held by other work until close to the end.
+
+``rz_xbar`` is not timed whole. We ran it once, after the crosspoint buffers
+were cut down to the fields they carry and to one normal-lane entry. Yosys
+synthesized it in 4.3 minutes as 8 bank columns of 100,619 cells, 16 CU rows
+of 21,710 cells and 5,441 cells of glue. OpenROAD, capped at 4 GB, linked
+the 1,157,729 instances, set up the floorplan and placed the 28,794 pins in
+18.6 minutes, and was stopped at 4.2 GB while it buffered the ports. A run
+capped at 14 GB was not made, because the machine's lock for large runs was
+held by other work until close to the end, and because at the rate measured
+on the memory port (about 4 ms per cell under this load) the global
+placement alone would take about 80 minutes, over the 50-minute limit. So
+the crossbar's network-level decode, arbiters and credit counters, and every
+path through it, are not checked. The crossbar as it was before the cut
+(about 2.4 million cells) was not run with this flow.
+
+Paths between units
+-------------------
+
+The timing report of each unit ends with the worst path through every port
+group (lines starting with ``port``). A negative slack there means that the
+unit's side of a path between units does not fit its share of the cycle.
+These port groups miss their budget:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Run
-     - Cells
-     - Slack before buffering (ps)
-     - Worst setup slack (ps)
-     - Worst path after repair
-   * - ``rz_l1``
-     - before the fix
-     - 210,887
-     - -150,713.1
-     - +0.4
-     - ``u_issue/g_queue[3].u_normal/read_ptr_q`` to ``u_miss/sent_q``
-   * - ``rz_l1``
-     - after the fix
-     - 208,320
-     - -118,507.4
-     - -1.1
-     - ``u_miss/state_q`` to ``u_array/g_tag[3].u_tag_ram/memory_q[8]``
+     - Port group
+     - Classes
+     - Slack (ps)
+     - Worst path
+     - Fix
    * - ``rz_mem_port``
-     - before the fix
-     - 39,679
-     - -6,014.5
-     - 0.0
-     - ``u_owt/valid_q`` to ``u_owt/tag_q[6]``
-   * - ``rz_mem_port``
-     - after the fix
-     - 40,292
-     - -8,777.4
-     - +501.9
-     - ``u_owt/valid_q`` to ``u_owt/tag_q[27]``
+     - ``wb_valid_i`` to ``wb_ready_o``
+     - through, facing logic
+     - -79.5
+     - ``wb_valid_i[0]`` to ``wb_ready_o[1]``
+     - The write-back queue's ready is its round-robin grant of the two
+       banks' valids (``rz_mem_wbq``), and the grant also drives the queue's
+       write enables, which adds buffering to the path. The grant must come
+       from flops, for example a registered offer to the bank whose turn it
+       is, so that no path runs through the port.
+   * - ``rz_ctrl``
+     - ``bank_err_valid_i``
+     - logic, facing logic
+     - -6.4
+     - ``bank_err_valid_i[7]`` to ``capture_addr_q``
+     - The eight banks' and four ports' error valids pick the captured
+       address and CU through about 20 gates and buffers. Registering the
+       error inputs in ``rz_ctrl`` before the pick costs one cycle of
+       capture latency.
+   * - ``rz_ctrl``
+     - ``apb_req_i``
+     - through, facing flop
+     - -5.1
+     - ``apb_req_i[48]`` to ``event_count_q``
+     - A write that clears an event counter decodes the address and feeds
+       the clear into the counter's 32-bit add in the same cycle. Decoding
+       the address in the APB setup phase, a cycle before the write takes
+       effect, removes the decode from the path.
 
-The L1 figures before the fix come from an earlier state of this flow, in
-which Yosys's own memory passes mapped the small memories. In that run
-``repair_design`` left a worst slack of -708.9 ps over 11,125 failing
-endpoints, the worst of them a data bit of the issue stage's output
-register, and ``repair_timing`` closed it to +0.4 ps in about 13 minutes.
-After the fix, ``repair_design`` left -393.5 ps over 12,153 endpoints, the
-worst now in the L1 tag RAM's flops (``u_array/g_tag[0].u_tag_ram``). The
-``make synth`` run went past the 20-minute limit in ``repair_timing``,
-because synthesis alone took 795 s on a machine with a load average of about
-25, so the OpenROAD step was rerun by hand on the same netlist (375 s). It
-ends at -1.1 ps, a miss that remains.
+The read handshake of the memory port (``rd_valid_i`` to ``rd_ready_o``) has
+the same shape as the write-back one and meets its 20% by 84.6 ps.
 
-The slack before buffering moves by several nanoseconds between runs and
-says little, because single gates drive hundreds of loads there.
+Earlier timing fixes
+--------------------
+
+Two paths were fixed in the RTL with an earlier state of this flow, which
+had no wires and no port budgets.
 
 L1 issue stage (``rz_l1_issue``)
    The bank arbiter's grant selected a queue head, the head's WCB and miss
    indices selected a 512-bit WCB line and a miss entry, and the result went
-   into a 700-bit output register, all in one cycle. Before buffering, the
-   endpoint with the worst slack was a data bit of that register. The pick
-   (valid, bank, lane, kind and the two entry indices) is now registered
-   instead, and the flit is read through the registered indices in the next
-   cycle, which is the cycle it was sent in before. A picked WCB line is
-   closed and waits for its ack, and the miss fields read there do not
-   change while the request is out, so the flit is the same. The fence step
-   and its order can change, so they are taken at the pick.
+   into a 700-bit output register, all in one cycle. The pick (valid, bank,
+   lane, kind and the two entry indices) is now registered instead, and the
+   flit is read through the registered indices in the next cycle, which is
+   the cycle it was sent in before. A picked WCB line is closed and waits for
+   its ack, and the miss fields read there do not change while the request is
+   out, so the flit is the same. The fence step and its order can change, so
+   they are taken at the pick. This is why the L1's request flit is a logic
+   port in the budget.
 
 Outstanding-write table (``rz_mem_owt``)
    The lowest free slot of the 128-entry table was found with a loop, which
-   maps to a chain of about 64 gates. It fed the tag, link and RAM writes of
-   the new slot and left them with no slack after repair. The search is now a
-   balanced tree of seven levels.
+   maps to a chain of about 64 gates. The search is now a balanced tree of
+   seven levels.
 
 Open items
 ----------
 
-Every unit except ``rz_l1`` meets 2.5 ns with this wire model, but several
-have little room: the MSHR file (9 ps), the exec stage (12 ps), the response
-queue (13 ps) and the detector (48 ps). The decide stage is combinational, so
-its figure is a path from its ports to its ports and says nothing about the
-stages around it. These should be looked at again once a placed run with
-estimated wires exists.
+The crossbar and the bank are the two units this flow was set up to time
+whole, and neither has a result yet (see above). Their ports' budgets are in
+``syn/budget.tcl`` all the same, so the units on the other side of them are
+checked against their shares.
 
-``rz_l1`` misses by 1.1 ps after the issue-stage fix, on the path from the
-miss table's state to the tag RAM's flops (``u_array/g_tag[3].u_tag_ram``),
-which has not been worked on. The whole ``rz_l2_bank``
-does not fit in Yosys in the memory we have, the logic in ``rz_l2_bank.sv``
-itself and the small command arbiter ``u_cmd_arb`` are not timed. In the
-crossbar, the send decode and the credit counters of ``rz_xbar_req_net`` and
-``rz_xbar_rsp_net`` lie outside the two timed parts. No path is checked
-across two units or two bank instances.
+Hold is not checked. The clock is ideal, only the slow corner is read, and
+the hold figure in each report is for reference.
 
-Note that ``repair_design`` builds long serial chains of slew buffers on
-high-fanout nets, because all cells of the initial placement sit in one
-cluster. Some worst paths run through ten such buffers, so a placed run
-should do better on those nets and worse on long wires. Yosys also warns
-about undriven read-mux wires in the L1's issue queues: their depth of 48 is
-not a power of two, and those wires only serve addresses past the end, which
-are tied to zero.
+The wire between two units is only a tenth of the cycle in the budget. No
+run places two units together, so a long wire between them is not measured.
+
+``repair_timing`` repairs only the worst paths, so the total negative slack
+and the count of failing endpoints are larger than a full repair would leave.
+
+The port classes were found in the elaborated design and read in the RTL for
+the L1's request flit, the memory port's handshakes and the bank's response
+channel. ``rz_budget_apply`` finds a port that is missing from the table, but
+not a port whose class has changed, so the table must be kept up to date with
+the RTL.
