@@ -26,7 +26,8 @@ Flow
    array.
 2. A RAM wrapper that holds more than 4,096 bits becomes a black box with the
    timing of the platform's fakeram macros (218 ps clock to output, 50 ps
-   setup and hold) and no area. Neither has a write mask, like the fakeram.
+   setup and hold) and no area. The RAM wrappers have no write mask, like
+   the fakeram.
 3. OpenROAD links the netlists into one flat design, sets up a floorplan at
    50% utilization, places the pins on M4 and M5, buffers every port and
    places the cells globally. The wires are then estimated from the placement
