@@ -13,7 +13,7 @@ for unit in "$@"; do
   usage=$out/usage.txt
   if [ ! -f "$out/done" ] || [ ! -f "$rpt" ] || [ ! -f "$usage" ] || ! grep -q '^== after repair' "$rpt" \
       || ! grep -q '^timing ' "$usage" || ! grep -q '^synthesis ' "$usage" \
-      || [ "$(grep -c '^worst slack max' "$rpt")" -ne 2 ] || [ "$(grep -c '^tns max' "$rpt")" -ne 2 ] \
+      || [ "$(grep -c '^worst slack max' "$rpt")" -ne 3 ] || [ "$(grep -c '^tns max' "$rpt")" -ne 3 ] \
       || ! grep -q '^worst path ' "$rpt" || ! grep -q '^== failing endpoints' "$rpt"; then
     printf '%-12s %s\n' "$unit" "not finished"
     status=1

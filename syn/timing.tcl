@@ -31,9 +31,36 @@ global_placement -skip_initial_place -overflow 0.2 -bin_grid_count 64
 estimate_parasitics -placement
 rz_report "placed"
 
-# Buffering and sizing
+# Worst path and the worst path through each port group
+proc rz_paths {prefix} {
+  global unit rz_budget_ports
+  set worst [lindex [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack] 0]
+  puts "${prefix}worst path [get_full_name [get_property $worst startpoint]] -> [get_full_name [get_property $worst endpoint]]"
+  foreach {name own far} [dict get $rz_budget_ports $unit] {
+    if {$own eq "const"} continue
+    set ports [get_ports "${name}*"]
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set paths [find_timing_paths -path_delay max -from $ports -group_path_count 1 -sort_by_slack]
+    } else {
+      set paths [find_timing_paths -path_delay max -to $ports -group_path_count 1 -sort_by_slack]
+    }
+    if {[llength $paths] == 0} {
+      puts "${prefix}port $name $own $far none"
+    } else {
+      set path [lindex $paths 0]
+      puts [format "%sport %s %s %s %.1f %s -> %s" $prefix $name $own $far [get_property $path slack] \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    }
+  }
+}
+
+# Buffering and sizing. The state after repair_design is reported too,
+# because repair_timing can take long on the larger units.
 set_max_fanout 16 [current_design]
 repair_design
+rz_report "sized"
+rz_paths "sized "
+
 # Only the worst paths are repaired, not every failing endpoint, to keep the
 # bank and the crossbar inside the time limit
 repair_timing -setup -setup_margin 0 -repair_tns 0
@@ -42,24 +69,6 @@ rz_report "after repair"
 report_checks -path_delay max -digits 1 -fields {fanout cap slew}
 report_worst_slack -min -digits 1
 
-# Worst path and the worst path through each port group
-set worst [lindex [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack] 0]
-puts "worst path [get_full_name [get_property $worst startpoint]] -> [get_full_name [get_property $worst endpoint]]"
-foreach {name own far} [dict get $rz_budget_ports $unit] {
-  if {$own eq "const"} continue
-  set ports [get_ports "${name}*"]
-  if {[get_property [lindex $ports 0] direction] eq "input"} {
-    set paths [find_timing_paths -path_delay max -from $ports -group_path_count 1 -sort_by_slack]
-  } else {
-    set paths [find_timing_paths -path_delay max -to $ports -group_path_count 1 -sort_by_slack]
-  }
-  if {[llength $paths] == 0} {
-    puts "port $name $own $far none"
-  } else {
-    set path [lindex $paths 0]
-    puts [format "port %s %s %s %.1f %s -> %s" $name $own $far [get_property $path slack] \
-      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
-  }
-}
+rz_paths ""
 puts "== failing endpoints"
 report_checks -path_delay max -format end -group_path_count 1000000 -slack_max 0 -digits 1
