@@ -300,16 +300,16 @@ while these ran.
      - 6
      - ``wb_valid_i[0]`` to ``wb_ready_o[1]``
    * - ``rz_l1``
-     - not finished in ``make synth``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 212,217
+     - 2
+     - 28,494
+     - -201,438.4
+     - -2,868.8
+     - -29,523,376.0
+     - 37,556
+     - 3.4
+     - 44
+     - ``cfg_wcb_age_limit_i[1]`` to ``u_issue/g_queue[3].u_normal/storage_q[12]``
    * - ``rz_l2_bank``
      - not finished
      -
@@ -333,12 +333,18 @@ while these ran.
      -
      -
 
-``rz_l1`` did not finish inside its 50 minutes in ``make synth``. Yosys
-took 37 minutes of it, nearly all in the write-combining buffer
+``rz_l1`` does not fit its 50 minutes in ``make synth`` under this load.
+Yosys took 37 of them, nearly all in the write-combining buffer
 (``rz_l1_wcb``, 3.4 GB), which took 18 minutes in another run on the same
-machine under a lighter load. The OpenROAD step was then run by hand on the
-same netlists with the same script, and had not finished when this was
-written.
+machine under a lighter load. That left 13 minutes for OpenROAD, so we
+stopped the run there and ran the OpenROAD step by hand on the same
+netlists with the same steps. Its ``repair_timing`` had made no
+progress past its first report after 15 minutes and was stopped, so the row
+above comes from a second run by hand that stops after ``repair_design``
+(7.5 minutes, 1.7 GB). Its time is the Yosys wall time plus that run. The
+L1 misses 2.5 ns by nearly 3 ns with wires counted, against 1.1 ps in the
+earlier flow without wires. Its worst path between flops, from the WCB
+state (``u_wcb/state_q``) to an issue queue's storage, misses by 1,911 ps.
 
 ``rz_l2_bank`` did not finish. Its eleven small parts were synthesized in
 runs under 4 GB, but the data array (``rz_l2_data``) was stopped at 4.2 GB
@@ -365,7 +371,9 @@ Paths between units
 The timing report of each unit ends with the worst path through every port
 group (lines starting with ``port``). A negative slack there means that the
 unit's side of a path between units does not fit its share of the cycle.
-These port groups miss their budget:
+These port groups miss their budget. The L1's figures are after
+``repair_design`` only, so ``repair_timing`` would close part of them, but
+not their size.
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +384,54 @@ These port groups miss their budget:
      - Slack (ps)
      - Worst path
      - Fix
+   * - ``rz_l1``
+     - ``xreq_o``
+     - logic, facing flop
+     - -829.4
+     - ``u_issue/out_miss_q`` to ``xreq_o[7]``
+     - The request flit is read through the issue stage's registered pick
+       and goes straight to the crossbar's crosspoint buffers. The read
+       through the WCB lines and miss entries needs more than its 65%, so
+       the flit itself must be registered in the L1 (``rz_l1_issue``).
+   * - ``rz_l1``
+     - ``xrsp_i``, ``xrsp_valid_i``
+     - logic, facing flop
+     - -1,983.9
+     - ``xrsp_i[516]`` to ``u_array/g_tag[2].u_tag_ram/memory_q[32]``
+     - A response reaches the write of the flop-based tag RAM in one cycle.
+       It needs a register on the L1 side, because the crossbar already
+       drives it from a flop.
+   * - ``rz_l1``
+     - ``cu_req_i``, ``cu_req_valid_i``
+     - through, facing flop
+     - -1,535.2
+     - ``cu_req_i[761]`` to ``u_array/g_tag[2].u_tag_ram/memory_q[32]``
+     - The same tag RAM write, from a CU request. The fix is inside the L1
+       (the tag RAM's write path), not at the port.
+   * - ``rz_l1``
+     - ``xreq_credit_normal_i``, ``xreq_credit_reserved_i``
+     - logic, facing flop
+     - -1,234.5
+     - ``xreq_credit_reserved_i[0]`` to ``u_miss/sent_q``
+     - A credit reaches the miss table's sent flags through the issue
+       stage's pick in one cycle. Registering the credits in the L1 costs
+       one cycle of credit return.
+   * - ``rz_l1``
+     - ``cfg_wcb_age_limit_i``, ``cfg_wcb_high_water_i``
+     - logic, facing flop and logic
+     - -2,868.8
+     - ``cfg_wcb_age_limit_i[1]`` to ``u_issue/g_queue[3].u_normal/storage_q[12]``
+     - The age compare of every WCB line feeds the drain pick and the push
+       into an issue queue in the same cycle, the same logic as the L1's
+       worst path between flops. Registering the aged flags in
+       ``rz_l1_wcb`` removes the configuration ports from it.
+   * - ``rz_l1``
+     - ``cu_req_ready_o``
+     - through, facing flop
+     - -238.5
+     - ``u_miss/state_q`` to ``cu_req_ready_o``
+     - The ready is decoded from the miss table's state. It must come from
+       a flop.
    * - ``rz_mem_port``
      - ``wb_valid_i`` to ``wb_ready_o``
      - through, facing logic
