@@ -260,7 +260,7 @@ and sizing, where single gates still drive hundreds of loads. The worst
 setup slack and the total negative slack are those after ``repair_timing``.
 The peak memory is that of the largest single Yosys or OpenROAD run, and the
 time is the wall-clock time of the unit on the shared machine, less any wait
-for the lock. The machine's load average stayed between 20 and 30 on 8 cores
+for the lock. The machine's load average was between 10 and 30 on 8 cores
 while these ran.
 
 .. list-table::
@@ -286,7 +286,7 @@ while these ran.
      - -26.0
      - 7
      - 0.2
-     - 2
+     - 1
      - ``bank_err_valid_i[7]`` to ``capture_addr_q_$_DFFE_PN0P__Q_16/D``
    * - ``rz_mem_port``
      - 40,444
@@ -296,8 +296,8 @@ while these ran.
      - -79.5
      - -1,112.4
      - 41
-     - 0.5
-     - 6
+     - 0.6
+     - 2
      - ``wb_valid_i[0]`` to ``wb_ready_o[1]``
    * - ``rz_l1``
      - 212,217
