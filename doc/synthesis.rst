@@ -254,7 +254,8 @@ Results
 -------
 
 The figures below come from ``make synth``, which prints them with
-``syn/report.sh`` from the reports in ``build/syn/<unit>``. The slack as
+``syn/report.sh`` from the reports in ``build/syn/<unit>``, except where the
+notes under the table say otherwise. The slack as
 placed is the worst setup slack with the placement's wires before buffering
 and sizing, where single gates still drive hundreds of loads. The worst
 setup slack and the total negative slack are those after ``repair_timing``.
@@ -351,14 +352,15 @@ runs under 4 GB, but the data array (``rz_l2_data``) was stopped at 4.2 GB
 after 6 minutes, so it needs the machine's lock for large runs, and the lock
 was held by other work until close to the end.
 
-``rz_xbar`` is not timed whole. We ran it once, after the crosspoint buffers
-were cut down to the fields they carry and to one normal-lane entry. Yosys
+``rz_xbar`` is not timed whole. We ran ``syn/synth.sh`` on it once, after
+the crosspoint buffers were cut down to the fields they carry and to one
+normal-lane entry, with OpenROAD capped at 4 GB and without the lock. Yosys
 synthesized it in 4.3 minutes as 8 bank columns of 100,619 cells, 16 CU rows
 of 21,710 cells and 5,441 cells of glue. OpenROAD, capped at 4 GB, linked
 the 1,157,729 instances, set up the floorplan and placed the 28,794 pins in
 18.6 minutes, and was stopped at 4.2 GB while it buffered the ports. A run
 capped at 14 GB was not made, because the machine's lock for large runs was
-held by other work until close to the end, and because at the rate measured
+busy with other runs, the bank's among them, and because at the rate measured
 on the memory port (about 4 ms per cell under this load) the global
 placement alone would take about 80 minutes, over the 50-minute limit. So
 the crossbar's network-level decode, arbiters and credit counters, and every
