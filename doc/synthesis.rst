@@ -312,16 +312,16 @@ while these ran.
      - 44
      - ``cfg_wcb_age_limit_i[1]`` to ``u_issue/g_queue[3].u_normal/storage_q[12]``
    * - ``rz_l2_bank``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 365,302
+     - 18
+     - 47,059
+     - -105,762.8
+     - -2,834.4
+     - -45,298,900.0
+     - 34,872
+     - 5.1
+     - 25
+     - ``u_rsp_queue/valid_q`` to ``xreq_ready_o``
    * - ``rz_xbar``
      - not finished
      -
@@ -347,10 +347,14 @@ L1 misses 2.5 ns by nearly 3 ns with wires counted, against 1.1 ps in the
 earlier flow without wires. Its worst path between flops, from the WCB
 state (``u_wcb/state_q``) to an issue queue's storage, misses by 1,911 ps.
 
-``rz_l2_bank`` did not finish. Its eleven small parts were synthesized in
-runs under 4 GB, but the data array (``rz_l2_data``) was stopped at 4.2 GB
-after 6 minutes, so it needs the machine's lock for large runs, and the lock
-was held by other work until close to the end.
+``rz_l2_bank`` is timed whole, with its glue and the paths between its
+parts. Its data array (``rz_l2_data``) took 5.1 GB in Yosys, so it ran
+under the lock, and the unit waited 18 minutes for it. The row gives the
+figures after ``repair_design`` from the report's ``sized`` section, because
+``repair_timing`` was still running when this was written. The time is up to
+that report. The worst path runs from the response queue's valid flags
+through the bank's own logic to its request ready, a path that no earlier
+run could see.
 
 ``rz_xbar`` is not timed whole. We ran ``syn/synth.sh`` on it once, after
 the crosspoint buffers were cut down to the fields they carry and to one
@@ -373,9 +377,9 @@ Paths between units
 The timing report of each unit ends with the worst path through every port
 group (lines starting with ``port``). A negative slack there means that the
 unit's side of a path between units does not fit its share of the cycle.
-These port groups miss their budget. The L1's figures are after
-``repair_design`` only, so ``repair_timing`` would close part of them, but
-not their size.
+These port groups miss their budget. The L1's and the bank's figures are
+after ``repair_design`` only, so ``repair_timing`` would close part of them,
+but not most of them.
 
 .. list-table::
    :header-rows: 1
@@ -434,6 +438,54 @@ not their size.
      - ``u_miss/state_q`` to ``cu_req_ready_o``
      - The ready is decoded from the miss table's state. It must come from
        a flop.
+   * - ``rz_l2_bank``
+     - ``xreq_ready_o``
+     - logic, facing logic
+     - -2,834.4
+     - ``u_rsp_queue/valid_q`` to ``xreq_ready_o``
+     - The request ready is worked out from the response queue's and the
+       pipeline's state in the cycle it is sent. It must come from a flop,
+       for example a ready that is asserted only while the bank is sure to
+       take one more request.
+   * - ``rz_l2_bank``
+     - ``xrsp_credit_normal_i`` to ``xrsp_o``, ``xrsp_cu_o``
+     - through, facing flop and logic
+     - -1,789.0
+     - ``xrsp_credit_normal_i[13]`` to ``xrsp_o[10]``
+     - A credit selects the response queue's head and the drain command in
+       the same cycle as the crossbar's send decode. The response flit, CU
+       and valid must be registered in the bank, which makes the bank side
+       of this channel a flop.
+   * - ``rz_l2_bank``
+     - ``mem_rd_valid_o``, ``mem_rd_o``
+     - logic, facing through and logic
+     - -2,121.7
+     - ``u_mshr/u_rd_fifo/read_ptr_q`` to ``mem_rd_valid_o``
+     - The MSHR's read FIFO is read through its pointer straight to the
+       memory port, whose arbiter answers in the same cycle. The FIFO's
+       head must be registered.
+   * - ``rz_l2_bank``
+     - ``event_promotion_o``, ``event_evict_pending_o``
+     - logic, facing flop
+     - -1,561.2
+     - ``u_tags/lookup_sub_q`` to ``event_evict_pending_o``
+     - The events are decoded from the tag lookup in the same cycle. They
+       only feed counters, so they can be registered in the bank.
+   * - ``rz_l2_bank``
+     - ``mem_wb_o``, ``mem_wb_valid_o``, ``event_drain_cmd_o``
+     - logic or through
+     - -254.6
+     - ``xrsp_credit_reserved_i[1]`` to ``event_drain_cmd_o``
+     - Smaller misses of the same kind, which the fixes above for the
+       response channel and a registered write-back head remove.
+   * - ``rz_l2_bank``
+     - ``rst_ni``
+     - flop, facing flop
+     - -23.1
+     - ``rst_ni`` to ``u_detector/table_q``
+     - The reset's recovery check across the placed bank. A reset tree
+       built with the clock tree, or one more synchronizer stage per bank,
+       covers it.
    * - ``rz_mem_port``
      - ``wb_valid_i`` to ``wb_ready_o``
      - through, facing logic
@@ -492,10 +544,10 @@ Outstanding-write table (``rz_mem_owt``)
 Open items
 ----------
 
-The crossbar and the bank are the two units this flow was set up to time
-whole, and neither has a result yet (see above). Their ports' budgets are in
-``syn/budget.tcl`` all the same, so the units on the other side of them are
-checked against their shares.
+The crossbar is not timed whole (see above). Its ports' budgets are in
+``syn/budget.tcl`` all the same, so the units on the other side of it are
+checked against their shares. The bank and the L1 have figures after
+``repair_design`` only.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.
