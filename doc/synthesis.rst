@@ -34,7 +34,8 @@ Flow
    (``estimate_parasitics -placement``) with the platform's layer resistance
    and capacitance, and the slack is reported as placed.
 4. ``repair_design`` (maximum fanout 16 and the libraries' slew and
-   capacitance limits) and ``repair_timing -setup`` run, the wires are
+   capacitance limits) runs and the figures are reported as sized. Then
+   ``repair_timing -setup`` works on the worst paths, the wires are
    estimated again, and the final figures are reported.
 
 .. list-table::
