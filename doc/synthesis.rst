@@ -351,9 +351,10 @@ state (``u_wcb/state_q``) to an issue queue's storage, misses by 1,911 ps.
 ``rz_l2_bank`` is timed whole, with its glue and the paths between its
 parts. Its data array (``rz_l2_data``) took 5.1 GB in Yosys, so it ran
 under the lock, and the unit waited 18 minutes for it. The row gives the
-figures after ``repair_design`` from the report's ``sized`` section, because
-``repair_timing`` was still running when this was written. The time is up to
-that report. The worst path runs from the response queue's valid flags
+figures after ``repair_design`` from the report's ``sized`` section (2.6 GB
+in OpenROAD). ``repair_timing`` had made no progress past its first report
+after 10 minutes, and we stopped it so that the lock was free for other
+runs. The time is up to the sized report. The worst path runs from the response queue's valid flags
 through the bank's own logic to its request ready, a path that no earlier
 run could see.
 
