@@ -354,9 +354,9 @@ under the lock, and the unit waited 18 minutes for it. The row gives the
 figures after ``repair_design`` from the report's ``sized`` section (2.6 GB
 in OpenROAD). ``repair_timing`` had made no progress past its first report
 after 10 minutes, and we stopped it so that the lock was free for other
-runs. The time is up to the sized report. The worst path runs from the response queue's valid flags
-through the bank's own logic to its request ready, a path that no earlier
-run could see.
+runs. The time is up to the sized report. The worst path runs from the
+response queue's valid flags through the tag stage to the bank's request
+ready, across two parts, a path that no earlier run could see.
 
 ``rz_xbar`` is not timed whole. We ran ``syn/synth.sh`` on it once, after
 the crosspoint buffers were cut down to the fields they carry and to one
