@@ -91,6 +91,7 @@ elab:
 -include dv/tb/tb.mk
 -include dv/murphi/model.mk
 -include syn/syn.mk
+-include syn/pnr.mk
 
 lint: $(LINT_RESULTS) $(LINT_DET_RESULTS)
 	@$(call report,$^)

@@ -1,0 +1,60 @@
+# Layout of single units with the stock OpenROAD flow on ASAP7
+
+PNR_DIR := $(BUILD)/pnr
+PNR_RUNS ?= rz_ctrl
+PNR_CORES ?= 3
+# A command put in front of each flow run, such as a memory cap
+PNR_WRAP ?=
+
+# A run is named after its unit unless PNR_UNIT_<run> says otherwise.
+# PNR_PARAMS_<run> holds top-level parameters as name value pairs.
+pnr_unit = $(or $(PNR_UNIT_$(1)),$(1))
+pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
+pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
+
+PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
+
+# The flow gets a clean environment, because the flags of this make and its
+# job server must not reach it, and a short TMPDIR, because ABC hangs on a
+# long one.
+pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(PNR_WRAP) \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	WORK_HOME=$(PNR_DIR)/$(1) \
+	NUM_CORES=$(PNR_CORES) \
+	PNR_ROOT=$(CURDIR) \
+	PNR_RUN=$(1) \
+	PNR_UNIT=$(call pnr_unit,$(1)) \
+	PNR_PARAMS="$(PNR_PARAMS_$(1))" \
+	PNR_HIERARCHICAL=$(or $(PNR_HIERARCHICAL_$(1)),0) \
+	PNR_UTILIZATION=$(call pnr_utilization,$(1)) \
+	PNR_DENSITY=$(call pnr_density,$(1)) \
+	PNR_SOURCES="$(PNR_SOURCES)" \
+	PNR_MACRO_LEFS="$(PNR_MACRO_LEFS_$(1))" \
+	PNR_MACRO_LIBS="$(PNR_MACRO_LIBS_$(1))" \
+	PNR_MACRO_MODULES="$(PNR_MACRO_MODULES_$(1))"
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS))
+
+# Runs go one after the other, because each takes several GB
+pnr:
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory -j1 pnr-$$run || status=1; \
+	done; \
+	$(CURDIR)/syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS) || status=1; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $* started $$(date -u +%H:%M)"
+	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { echo "pnr $* failed (see $(PNR_DIR)/$*/flow.log)"; exit 1; }
+	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
+	  RUN_LOG_NAME_STEM=signoff run > $(PNR_DIR)/$*/signoff.log 2>&1 || \
+	  { echo "pnr $* signoff failed (see $(PNR_DIR)/$*/signoff.log)"; exit 1; }
+	@echo "pnr $* finished $$(date -u +%H:%M)"
+
+pnr-report:
+	@$(CURDIR)/syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS)
+-include dv/gls/gls.mk

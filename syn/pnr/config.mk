@@ -1,0 +1,31 @@
+# One unit of Rizhao-SCC on ASAP7, for the stock flow. syn/pnr.mk sets the PNR_* variables.
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_RUN)
+
+export VERILOG_FILES = $(PNR_SOURCES)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = $(PNR_HIERARCHICAL)
+
+# Adders left to Yosys
+export ADDER_MAP_FILE =
+
+# Large arrays as fakeram macros
+export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
+export SYNTH_BLACKBOXES = $(PNR_MACRO_MODULES)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Synthesis at the slow corner, timing at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export PLACE_DENSITY = $(PNR_DENSITY)
+export TNS_END_PERCENT = 100
