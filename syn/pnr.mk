@@ -48,7 +48,7 @@ pnr:
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $* started $$(date -u +%H:%M)"
-	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) finish >> $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { echo "pnr $* failed (see $(PNR_DIR)/$*/flow.log)"; exit 1; }
 	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
 	  RUN_LOG_NAME_STEM=signoff run > $(PNR_DIR)/$*/signoff.log 2>&1 || \

@@ -1,11 +1,18 @@
 # Clock and port budget of one unit at 400 MHz (ASAP7 times in ps)
 set period 2500
-create_clock -name clk -period $period [get_ports clk_i]
+set clock_ports [get_ports -quiet clk_i]
+
+# A unit without a clock gets a virtual one for its port budget
+if { [llength $clock_ports] > 0 } {
+  create_clock -name clk -period $period $clock_ports
+} else {
+  create_clock -name clk -period $period
+}
 
 # Port budget: a neighbour takes 30 percent of the cycle on either side of a
-# port at the slow corner. At the fast corner an input changes no sooner than
-# 100 ps after the edge, and an output must hold 50 ps past it.
-set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+# port. For hold, an input changes no sooner than 100 ps after the edge, and
+# an output must hold 50 ps past it.
+set data_inputs [delete_from_list [all_inputs] $clock_ports]
 set_input_delay -max [expr {0.3 * $period}] -clock clk $data_inputs
 set_input_delay -min 100 -clock clk $data_inputs
 set_output_delay -max [expr {0.3 * $period}] -clock clk [all_outputs]
