@@ -34,7 +34,7 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(PNR_
 	PNR_MACRO_LIBS="$(PNR_MACRO_LIBS_$(1))" \
 	PNR_MACRO_MODULES="$(PNR_MACRO_MODULES_$(1))"
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS))
+.PHONY: pnr pnr-report
 
 # Runs go one after the other, because each takes several GB
 pnr:
@@ -45,7 +45,7 @@ pnr:
 	$(CURDIR)/syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS) || status=1; \
 	exit $$status
 
-$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $* started $$(date -u +%H:%M)"
 	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) finish >> $(PNR_DIR)/$*/flow.log 2>&1 || \

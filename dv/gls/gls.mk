@@ -24,7 +24,7 @@ $(GLS_NETLIST): $(TB_RTL_DEPS) dv/gls/rz_gls_build.sv dv/gls/synth.sh
 	@mkdir -p $(GLS_DIR)
 	@$(GLS_WRAP) dv/gls/synth.sh $(GLS_CU) $(GLS_BANKS) $(GLS_ENTRIES) $(GLS_DIR) > $(GLS_DIR)/synth.out 2>&1 \
 	  || { echo "FAIL gls synthesis (see $(GLS_DIR)/synth.out)"; exit 1; }
-	@grep -E '^ +[0-9]+ +[0-9.]+ +cells$$' $(GLS_DIR)/stat.txt | head -1
+	@cat $(GLS_DIR)/cells.txt
 
 # Every control output must be known from reset on, although every flop starts unknown
 gls-reset: $(GLS_NETLIST)

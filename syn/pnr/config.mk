@@ -6,9 +6,11 @@ export DESIGN_NICKNAME = $(PNR_RUN)
 export VERILOG_FILES = $(PNR_SOURCES)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
+export PNR_BUDGET = $(PNR_ROOT)/syn/budget.tcl
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = $(PNR_HIERARCHICAL)
+export ABC_CLOCK_PERIOD_IN_PS = 2500
 
 # Adders left to Yosys
 export ADDER_MAP_FILE =
