@@ -61,15 +61,23 @@ Port budget
 -----------
 
 Every data port gets separate minimum and maximum delays against the clock.
+A unit that has an entry in ``syn/budget.tcl`` (``rz_ctrl``, ``rz_mem_port``,
+``rz_l1``, ``rz_l2_bank`` and ``rz_xbar``) takes the budget that synthesis
+uses, through ``rz_budget_apply``: the far side's share of the cycle as the
+maximum delay, 30 ps as the minimum input delay and 0 ps as the minimum
+output delay.
+
+The bank's parts (``rz_l2_walk`` and the others) have no entry there, so
+``syn/pnr/constraint.sdc`` gives them a rule of its own until they get one.
 The maximum input and output delays are 30% of the cycle (750 ps), which
 leaves 40% of the cycle for a path straight from an input to an output. For
 hold, an input changes no sooner than 100 ps after the edge (minimum input
 delay 100 ps) and an output must hold 50 ps past it (minimum output delay
--50 ps). Inputs are driven by a ``BUFx2`` and outputs carry 2 fF.
+-50 ps).
 
-This budget is our own placeholder. Synthesis (``make synth``) still times
-ports with no external delay, and a shared budget for both would replace the
-one in ``syn/pnr/constraint.sdc``.
+Setup sees 40 ps of clock uncertainty for jitter. Once the clock tree is
+built its skew is in the timing, so no skew margin is added. Inputs are
+driven by a ``BUFx2`` and outputs carry 2 fF.
 
 Results
 -------
@@ -82,7 +90,41 @@ metrics (``6_report.json``) and the detailed router's violation report
 (``5_route_drc.rpt``) into one line per run. A missing report, a missing
 figure or a line it cannot parse fails the run.
 
-RESULTS
+Each run used ``PNR_CORES=3`` and ran alone in our tree. The first run of
+``rz_ctrl`` was started before the shared budget existed and used the 30%
+rule above for every port, with no clock uncertainty. The machine was
+shared with other heavy jobs throughout, so the run times below say little
+about the flow itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Why this size
+     - Port budget
+     - Flow time
+   * - ``rz_ctrl``
+     - the control block at its default configuration, about 4,000 cells
+     - 30% rule
+     - 22 min
+   * - ``rz_l2_walk_turn``
+     - the smallest part of the L2 bank at its default size, 700 cells
+     - 30% rule
+     - 14 min
+
+The lines printed by ``make pnr-report`` for these runs were:
+
+.. code-block:: text
+
+   rz_ctrl: cells 4137 area 428.7 um2 utilization 49.1% WC setup 416.3 hold 5.7 BC setup 729.9 hold 36.2 ps drc 0 unrouted 0 PASS
+   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 634.5 hold 13.5 BC setup 835.1 hold 38.1 ps drc 0 unrouted 0 PASS
+
+The cell counts include the tap and tie cells but not the fill cells. Both
+runs meet every criterion. The detailed router needed three iterations on
+``rz_ctrl`` (1,230, 166 and 78 violations, then none) and two on
+``rz_l2_walk_turn``.
+
+LAYOUTMORE
 
 Netlist simulation
 ------------------

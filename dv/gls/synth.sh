@@ -103,6 +103,10 @@ parts="rz_l1_array rz_l1_miss rz_l1_issue rz_l1_wcb rz_l1_front rz_l1_respond rz
   rz_l2_mshr rz_scope_detector rz_l2_walk rz_l2_tags rz_l2_rsp_queue rz_l2_wb_queue \
   rz_l2_walk_turn rz_xbar rz_mem_port rz_ctrl"
 big_parts="rz_l2_data"
+# Parts left as RTL in the netlist, each with the module that stands in for
+# it and the parameters of its instances
+rtl_parts=${GLS_RTL_PARTS:-}
+declare -A rtl_instance=([rz_l1_wcb]="rz_gls_wcb #(.NumBanks($banks))" [rz_l2_data]="rz_l2_data")
 parallel=${GLS_JOBS:-2}
 small_cap=${GLS_SMALL_GB:-4}
 big_cap=${GLS_BIG_GB:-12}
@@ -143,9 +147,11 @@ finish="$ram_types dfflibmap -liberty $seq_lib $dont_use; \
   hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
   setundef -zero; opt_clean -purge"
 
+# A part whose netlist is already in the output folder is not mapped again
 synth_part() {
   local part=$1
   local cap=$2
+  [[ " $rtl_parts " == *" $part "* || -s $out/part_$part.v ]] && return 0
   /usr/bin/time -f "$part %e s %M kB" -a -o "$out/usage.txt" /work/tools/memcap "$cap" \
     yosys -q -l "$out/synth_$part.log" -p "$read_top; \
     hierarchy -top ${part_first[$part]}; rename ${part_first[$part]} $part; \
@@ -155,6 +161,7 @@ synth_part() {
 }
 
 synth_glue() {
+  [ -s "$out/glue.v" ] && return 0
   /usr/bin/time -f "glue %e s %M kB" -a -o "$out/usage.txt" /work/tools/memcap "$small_cap" \
     yosys -q -l "$out/synth.log" -p "$read_top; $part_map hierarchy -top rz_gls_build; \
     $map; synth -top rz_gls_build -flatten -noabc; $finish; \
@@ -175,21 +182,36 @@ while (( $(jobs -rp | wc -l) > 0 )); do
 done
 (( failed == 0 )) || { echo "synthesis failed (see $out/usage.txt)"; exit 1; }
 
-if [ -n "$big_lock" ]; then
+big_left=""
+for part in $big_parts; do
+  [[ " $rtl_parts " == *" $part "* ]] || big_left="$big_left $part"
+done
+if [ -n "$big_lock" ] && [ -n "$big_left" ]; then
   exec 9> "$big_lock"
   flock 9
 fi
-for part in $big_parts; do
+for part in $big_left; do
   synth_part "$part" "$big_cap" || { echo "synthesis of $part failed"; exit 1; }
 done
-if [ -n "$big_lock" ]; then
+if [ -n "$big_lock" ] && [ -n "$big_left" ]; then
   exec 9>&-
 fi
 
-cat "$out"/part_*.v "$out/glue.v" > "$out/netlist.v"
+echo "$rtl_parts" > "$out/rtl_parts.txt"
+netlist_parts=""
+for part in $parts $big_parts; do
+  [[ " $rtl_parts " == *" $part "* ]] || netlist_parts="$netlist_parts $out/part_$part.v"
+done
+glue_edit=""
+for part in $rtl_parts; do
+  glue_edit="$glue_edit; s/^\( *\)$part /\1${rtl_instance[$part]} /"
+done
+cat $netlist_parts > "$out/netlist.v"
+sed -e "${glue_edit#; }" "$out/glue.v" >> "$out/netlist.v"
 # Cells of the build, each part counted once per instance
 total=$(awk '/cells$/ { print $1; exit }' "$out/stat_glue.txt")
 while read -r part count; do
+  [[ " $rtl_parts " == *" $part "* ]] && continue
   cells=$(awk '/cells$/ { print $1; exit }' "$out/stat_$part.txt")
   total=$((total + count * cells))
 done < "$out/parts.txt"
