@@ -91,10 +91,11 @@ metrics (``6_report.json``) and the detailed router's violation report
 figure or a line it cannot parse fails the run.
 
 Each run used ``PNR_CORES=3`` and ran alone in our tree. The first run of
-``rz_ctrl`` was started before the shared budget existed and used the 30%
-rule above for every port, with no clock uncertainty. The machine was
-shared with other heavy jobs throughout, so the run times below say little
-about the flow itself.
+``rz_ctrl`` was made before the shared budget existed and used the 30% rule
+above for every port, with no clock uncertainty, and so did the first run of
+``rz_l2_walk_turn``. The machine was shared with other heavy jobs (a load
+average of 25 to 33 on 8 cores during the second ``rz_ctrl`` run), so the
+run times say little about the flow itself.
 
 .. list-table::
    :header-rows: 1
@@ -103,30 +104,179 @@ about the flow itself.
      - Why this size
      - Port budget
      - Flow time
-   * - ``rz_ctrl``
+     - Router violations by iteration
+   * - ``rz_ctrl``, first run
      - the control block at its default configuration, about 4,000 cells
      - 30% rule
      - 22 min
-   * - ``rz_l2_walk_turn``
+     - 1,230, 166, 78, 0
+   * - ``rz_ctrl``
+     - the same, with the shared budget
+     - ``syn/budget.tcl``
+     - 59 min
+     - 1,091, 128, 72, 0
+   * - ``rz_l2_walk_turn``, first run
      - the smallest part of the L2 bank at its default size, 700 cells
      - 30% rule
      - 14 min
+     - 120, 0
 
-The lines printed by ``make pnr-report`` for these runs were:
+The lines printed by ``syn/pnr_report.py`` for these runs:
 
 .. code-block:: text
 
    rz_ctrl: cells 4137 area 428.7 um2 utilization 49.1% WC setup 416.3 hold 5.7 BC setup 729.9 hold 36.2 ps drc 0 unrouted 0 PASS
+   rz_ctrl: cells 4363 area 444.9 um2 utilization 51.0% WC setup 99.7 hold 2.5 BC setup 438.6 hold 9.4 ps drc 0 unrouted 0 PASS
    rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 634.5 hold 13.5 BC setup 835.1 hold 38.1 ps drc 0 unrouted 0 PASS
 
-The cell counts include the tap and tie cells but not the fill cells. Both
-runs meet every criterion. The detailed router needed three iterations on
-``rz_ctrl`` (1,230, 166 and 78 violations, then none) and two on
-``rz_l2_walk_turn``.
-
-LAYOUTMORE
+The cell counts include the tap and tie cells but not the fill cells. Every
+run meets every criterion. With the shared budget, the worst setup path of
+``rz_ctrl`` at WC is the recovery check from ``rst_ni`` to a configuration
+register, because the budget leaves the reset input only part of the cycle.
+The other units were not laid out in the time we had, so their rows are
+missing here: ``rz_l2_walk`` (5,800 cells), ``rz_l2_decide``,
+``rz_l2_wb_queue`` and ``rz_mem_port`` (40,000 cells in synthesis, so it
+would need a reduced size and fakeram views for its two RAMs over 4,096
+bits, which ``syn/pnr/config.mk`` accepts through ``PNR_MACRO_*`` but which
+we have not generated).
 
 Netlist simulation
 ------------------
 
-NETLIST
+We check the synthesized netlist of the small build 2x1x64 (2 CUs, 1 bank,
+64 detector entries) in two ways. ``make gls-reset`` starts the netlist from
+unknown state in Icarus with the platform's cell models (``*RVT*.v`` and
+``empty.v``), holds reset for 8 cycles with every input idle and known, and
+checks on the last reset cycle and on each of the 32 cycles after it that
+every control output is known: ``cu_req_ready_o``, ``cu_rsp_valid_o``, the
+AXI ``aw_valid``, ``w_valid``, ``b_ready``, ``ar_valid`` and ``r_ready``,
+APB ``pready`` and ``pslverr``, and ``irq_o``. ``make gls-test`` builds the
+top-level testbench of ``dv/tb`` in Verilator with the netlist in place of
+``rz_scc`` and runs one test of ``dv/tb/tests.txt`` (``GLS_TEST``, by
+default ``rand_small_s1``) against the reference model.
+
+Synthesis
+~~~~~~~~~
+
+``dv/gls/synth.sh`` synthesizes ``rz_gls_build``, a copy of the top with its
+array ports packed so that the netlist's flat ports have a known bit order
+(element *i* at ``[i*W +: W]``). ``dv/gls/rz_gls_scc.sv`` stands in for
+``rz_scc`` in the testbench and connects the two. RAMs over 4,096 bits are
+black boxes, as in synthesis, and are simulated with the RTL wrappers
+``rz_ram_sp`` and ``rz_ram_1r1w``, which behave like the platform's fakeram.
+
+The whole build does not fit in one Yosys run. A first run kept the
+hierarchy and was killed at 8.5 GB after 17 minutes, still in
+``memory_map``. So the netlist is built by parts, like ``make synth``: each
+large module is mapped in a Yosys run of its own, from its first instance,
+and the rest (the glue) is flattened around the parts. Every part but two
+finished under 4 GB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells
+   * - ``rz_l1_miss``
+     - 2
+     - 43,166
+   * - ``rz_l1_issue``
+     - 2
+     - 25,339
+   * - ``rz_l1_front``
+     - 2
+     - 9,226
+   * - ``rz_l1_respond``
+     - 2
+     - 5,471
+   * - ``rz_l1_array``
+     - 2
+     - 3,908
+   * - ``rz_l1_sequencer``
+     - 2
+     - 2,994
+   * - ``rz_l1_fill``
+     - 2
+     - 1,744
+   * - ``rz_l1_drain``
+     - 2
+     - 36
+   * - ``rz_l2_tags``
+     - 1
+     - 46,858
+   * - ``rz_l2_rsp_queue``
+     - 1
+     - 38,117
+   * - ``rz_l2_mshr``
+     - 1
+     - 28,291
+   * - ``rz_scope_detector``
+     - 1
+     - 17,256
+   * - ``rz_l2_exec_stage``
+     - 1
+     - 14,245
+   * - ``rz_l2_wb_queue``
+     - 1
+     - 10,433
+   * - ``rz_l2_row_stage``
+     - 1
+     - 10,111
+   * - ``rz_l2_tag_stage``
+     - 1
+     - 9,741
+   * - ``rz_l2_decide``
+     - 1
+     - 5,286
+   * - ``rz_l2_walk``
+     - 1
+     - 4,054
+   * - ``rz_l2_walk_turn``
+     - 1
+     - 275
+
+The L1's write combining buffer (``rz_l1_wcb``, 43,585 cells) took 57
+minutes and 3.3 GB, most of it in Yosys's ``opt_expr`` and ``opt_clean``.
+The L2 data array (``rz_l2_data``) was not mapped: its write-retire buffer
+needs over 4 GB, so its run waits for the lock for big runs
+(``GLS_BIG_LOCK``), which we did not get in time. ``GLS_RTL_PARTS`` keeps
+named parts as RTL in the netlist, for the Verilator test only
+(``dv/gls/rz_gls_wcb.sv`` packs the buffer's entry view to match the flat
+ports). With ``GLS_RTL_PARTS="rz_l1_wcb rz_l2_data"`` the netlist has
+382,776 cells, and with ``GLS_RTL_PARTS=rz_l2_data`` 469,946 cells (both
+from ``make gls-netlist``).
+
+Results
+~~~~~~~
+
+Neither check of the 2x1x64 netlist has passed yet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - ``make gls-reset``
+     - not run. Icarus cannot read the RTL parts (it stops on the named
+       assignment patterns of ``rz_pkg``), so the check fails while
+       ``rz_l2_data`` is RTL.
+   * - ``make gls-test``
+     - not run. The Verilator build of the 382,776-cell netlist with the
+       cell models was killed at its 8 GB cap after 5 minutes, still in
+       Verilator itself. A flat netlist with the Liberty functions in place
+       of the cell models, to make it lighter, was killed in Yosys at 4 GB
+       after 6 minutes.
+
+A smaller build would not help much, because the parts that were slow or
+large (the write combining buffer, the L2 data array) do not shrink with
+the number of CUs or banks. The next steps are to map ``rz_l2_data`` under
+the lock and to build the test with about 16 GB once the machine is free.
+
+As a smaller check of the same kind, ``make gls-ctrl-reset`` runs the reset
+check in Icarus on the routed netlist of ``rz_ctrl`` from ``make pnr``
+(``6_final.v``), from unknown state, with every output checked, not only the
+handshakes. It passes on both layouts of ``rz_ctrl`` (33 checks each). With
+reset held high from the start, the same testbench reports unknown
+``irq_o``, ``l1_inval_req_o`` and configuration outputs on every cycle, so
+the check does see unknown values.

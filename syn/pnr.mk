@@ -1,7 +1,7 @@
 # Layout of single units with the stock OpenROAD flow on ASAP7
 
 PNR_DIR := $(BUILD)/pnr
-PNR_RUNS ?= rz_ctrl
+PNR_RUNS ?= rz_ctrl rz_l2_walk_turn
 PNR_CORES ?= 3
 # A command put in front of each flow run, such as a memory cap
 PNR_WRAP ?=

@@ -24,7 +24,7 @@ GLS_RTL_rz_l1_wcb := rtl/l1/rz_l1_pkg.sv rtl/l1/rz_l1_wcb.sv dv/gls/rz_gls_wcb.s
 GLS_RTL_rz_l2_data := rtl/l2/rz_l2_pkg.sv rtl/l2/rz_l2_retire.sv rtl/l2/rz_l2_data.sv
 GLS_RTL = $(foreach part,$(GLS_RTL_PARTS),$(GLS_RTL_$(part)))
 
-.PHONY: gls-netlist gls-reset gls-test
+.PHONY: gls-netlist gls-reset gls-test gls-ctrl-reset
 
 gls-netlist: $(GLS_NETLIST)
 
@@ -63,3 +63,18 @@ $(GLS_DIR)/tb/$(GLS_CONFIG)/Vrz_tb_top: $(GLS_NETLIST) $(TB_SV_DEPS) dv/gls/rz_g
 
 gls-test: $(GLS_DIR)/tb/$(GLS_CONFIG)/Vrz_tb_top
 	@bash dv/tb/run_tests.sh $(TB_LIST) $(GLS_DIR)/tb $(GLS_CONFIG) $(GLS_TEST)
+
+# The same check on the routed rz_ctrl of make pnr, with every output
+GLS_CTRL_NETLIST ?= $(BUILD)/pnr/rz_ctrl/results/asap7/rz_ctrl/base/6_final.v
+
+gls-ctrl-reset:
+	@test -s $(GLS_CTRL_NETLIST) || { echo "FAIL gls-ctrl-reset: no $(GLS_CTRL_NETLIST) (run make pnr-rz_ctrl)"; exit 1; }
+	@mkdir -p $(BUILD)/gls/ctrl
+	@iverilog -g2012 -o $(BUILD)/gls/ctrl/reset.vvp -s rz_gls_ctrl_reset_tb $(GLS_CELLS) \
+	  $(GLS_CTRL_NETLIST) dv/gls/rz_gls_ctrl_reset_tb.sv > $(BUILD)/gls/ctrl/reset_build.log 2>&1 \
+	  || { echo "FAIL gls-ctrl-reset build (see $(BUILD)/gls/ctrl/reset_build.log)"; exit 1; }
+	@vvp -n $(BUILD)/gls/ctrl/reset.vvp > $(BUILD)/gls/ctrl/reset.log 2>&1; \
+	  grep -E '^ERROR' $(BUILD)/gls/ctrl/reset.log | head -5; \
+	  grep -q '^GLS RESET PASSED' $(BUILD)/gls/ctrl/reset.log \
+	  && echo "PASS gls-ctrl-reset ($$(grep -o '[0-9]* checks' $(BUILD)/gls/ctrl/reset.log))" \
+	  || { echo "FAIL gls-ctrl-reset (see $(BUILD)/gls/ctrl/reset.log)"; exit 1; }
