@@ -12,14 +12,18 @@ not negative.
 Flow
 ----
 
-``make pnr`` runs the flow in ``$FLOW_HOME`` once for each run in
-``PNR_RUNS``, one after the other, and then prints one line per run. Every
-run is driven by the same two files:
+``make pnr`` runs the flow in ``$FLOW_HOME`` up to ``finish`` once for each
+run in ``PNR_RUNS`` (``rz_ctrl`` and ``rz_l2_walk_turn``), one after the
+other, and then prints one line per run and fails if any run misses a
+criterion. ``make pnr-<run>`` takes one run through the flow, and
+``make pnr-report`` prints the lines of finished runs. Every run is driven
+by the same two files:
 
 - ``syn/pnr/config.mk`` sets the platform, the slang front end with
   ``SYNTH_ARGS = -noabc``, both corners (``CORNER = WC`` for synthesis,
   ``CORNERS = WC BC`` for timing), ``MACRO_PLACE_HALO = 2 2``,
-  ``GDS_ALLOW_EMPTY = fake.*`` and an empty ``ADDER_MAP_FILE``. The unit, its
+  ``GDS_ALLOW_EMPTY = fake.*``, an empty ``ADDER_MAP_FILE`` and a 2,500 ps
+  target for ABC. The unit, its
   top-level parameters, the utilization and the macro views come from make
   variables set by ``syn/pnr.mk``.
 - ``syn/pnr/constraint.sdc`` sets the clock on ``clk_i`` (a virtual clock for
@@ -50,6 +54,12 @@ A run is configured with make variables named after it:
    * - ``PNR_DENSITY_<run>``
      - 0.60
      - global placement density
+   * - ``PNR_HIERARCHICAL_<run>``
+     - 0
+     - ``SYNTH_HIERARCHICAL`` of the flow
+   * - ``PNR_MACRO_LEFS_<run>``, ``PNR_MACRO_LIBS_<run>``, ``PNR_MACRO_MODULES_<run>``
+     - none
+     - fakeram views and the RAM modules they replace
    * - ``PNR_CORES``
      - 3
      - threads of each flow step
@@ -92,8 +102,8 @@ figure or a line it cannot parse fails the run.
 
 Each run used ``PNR_CORES=3`` and ran alone in our tree. The first run of
 ``rz_ctrl`` was made before the shared budget existed and used the 30% rule
-above for every port, with no clock uncertainty, and so did the first run of
-``rz_l2_walk_turn``. The machine was shared with other heavy jobs (a load
+above for every port, with no clock uncertainty and no ABC delay target, and
+so did the first run of ``rz_l2_walk_turn``. The machine was shared with other heavy jobs (a load
 average of 25 to 33 on 8 cores during the second ``rz_ctrl`` run), so the
 run times say little about the flow itself.
 
@@ -264,9 +274,12 @@ Neither check of the 2x1x64 netlist has passed yet:
    * - ``make gls-test``
      - not run. The Verilator build of the 382,776-cell netlist with the
        cell models was killed at its 8 GB cap after 5 minutes, still in
-       Verilator itself. A flat netlist with the Liberty functions in place
-       of the cell models, to make it lighter, was killed in Yosys at 4 GB
-       after 6 minutes.
+       Verilator itself. With ``rz_l1_wcb`` mapped too (469,946 cells) and
+       each part made a hierarchical block (``--hierarchical``), Verilator's
+       first pass over the whole design was killed at the same cap after 3
+       minutes. A flat netlist with the Liberty functions in place of the
+       cell models, to make it lighter, was killed in Yosys at 4 GB after 6
+       minutes.
 
 A smaller build would not help much, because the parts that were slow or
 large (the write combining buffer, the L2 data array) do not shrink with
