@@ -130,6 +130,11 @@ run times say little about the flow itself.
      - 30% rule
      - 14 min
      - 120, 0
+   * - ``rz_l2_walk_turn``
+     - the same, with the clock uncertainty and ABC target
+     - 30% rule
+     - 7 min
+     - 120, 0
 
 The lines printed by ``syn/pnr_report.py`` for these runs:
 
@@ -138,6 +143,10 @@ The lines printed by ``syn/pnr_report.py`` for these runs:
    rz_ctrl: cells 4137 area 428.7 um2 utilization 49.1% WC setup 416.3 hold 5.7 BC setup 729.9 hold 36.2 ps drc 0 unrouted 0 PASS
    rz_ctrl: cells 4363 area 444.9 um2 utilization 51.0% WC setup 99.7 hold 2.5 BC setup 438.6 hold 9.4 ps drc 0 unrouted 0 PASS
    rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 634.5 hold 13.5 BC setup 835.1 hold 38.1 ps drc 0 unrouted 0 PASS
+   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 13.5 BC setup 795.1 hold 38.1 ps drc 0 unrouted 0 PASS
+
+The second line of each unit is what ``make pnr-report`` prints now, from
+the current ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``.
 
 The cell counts include the tap and tie cells but not the fill cells. Every
 run meets every criterion. With the shared budget, the worst setup path of
