@@ -57,4 +57,6 @@ pnr-%:
 
 pnr-report:
 	@$(CURDIR)/syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS)
+
+# Netlist simulation
 -include dv/gls/gls.mk
