@@ -269,7 +269,7 @@ from ``make gls-netlist``).
 Results
 ~~~~~~~
 
-Neither check of the 2x1x64 netlist has passed yet:
+Neither check of the 2x1x64 netlist passes:
 
 .. list-table::
    :header-rows: 1
@@ -277,14 +277,15 @@ Neither check of the 2x1x64 netlist has passed yet:
    * - Check
      - Result
    * - ``make gls-reset``
-     - not run. Icarus cannot read the RTL parts (it stops on the named
-       assignment patterns of ``rz_pkg``), so the check fails while
-       ``rz_l2_data`` is RTL.
+     - fails without simulating. Icarus cannot read the RTL parts (it stops
+       on the named assignment patterns of ``rz_pkg``), so the target fails
+       while ``rz_l2_data`` is RTL.
    * - ``make gls-test``
-     - not run. The Verilator build of the 382,776-cell netlist with the
-       cell models was killed at its 8 GB cap after 5 minutes, still in
-       Verilator itself. With ``rz_l1_wcb`` mapped too (469,946 cells) and
-       each part made a hierarchical block (``--hierarchical``), Verilator's
+     - fails in the build. The Verilator build of the 382,776-cell netlist
+       with the cell models was killed at its 8 GB cap after 5 minutes,
+       still in Verilator itself. In a trial with ``rz_l1_wcb`` mapped too
+       (469,946 cells) and each part made a hierarchical block
+       (``--hierarchical``, not kept in ``dv/gls/gls.mk``), Verilator's
        first pass over the whole design was killed at the same cap after 3
        minutes. A flat netlist with the Liberty functions in place of the
        cell models, to make it lighter, was killed in Yosys at 4 GB after 6
@@ -292,8 +293,9 @@ Neither check of the 2x1x64 netlist has passed yet:
 
 A smaller build would not help much, because the parts that were slow or
 large (the write combining buffer, the L2 data array) do not shrink with
-the number of CUs or banks. The next steps are to map ``rz_l2_data`` under
-the lock and to build the test with about 16 GB once the machine is free.
+the number of CUs or banks. What is left is to map ``rz_l2_data`` under the
+lock, which then lets ``make gls-reset`` run on a netlist with no RTL in it,
+and to give the Verilator build more than 8 GB.
 
 As a smaller check of the same kind, ``make gls-ctrl-reset`` runs the reset
 check in Icarus on the routed netlist of ``rz_ctrl`` from ``make pnr``
