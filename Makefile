@@ -93,6 +93,7 @@ elab:
 -include dv/formal/formal.mk
 -include syn/syn.mk
 -include dv/cov/cov.mk
+-include syn/pnr.mk
 
 lint: $(LINT_RESULTS) $(LINT_DET_RESULTS)
 	@$(call report,$^)
