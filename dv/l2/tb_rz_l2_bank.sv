@@ -2546,6 +2546,232 @@ module tb_rz_l2_bank;
     read_back("retire_forward");
   endtask
 
+  // Read-miss streams from every CU over a footprint far beyond the bank,
+  // with a fixed memory latency. We account each D-stage slot, and follow
+  // every MSHR from allocation through its memory read and fill beats to
+  // the replay that frees it. The second half stores to 30% of the lines a
+  // CU read a few reads earlier, so evictions carry dirty victims.
+  localparam int unsigned StreamLatency = 200;
+  localparam int unsigned StreamWarm = 1500;
+  localparam int unsigned StreamWindow = 8000;
+  localparam int unsigned StreamDepth = 4;
+  localparam int unsigned StoreLag = 8;
+  // Lines per cycle that one bank must finish to keep half a 256-bit port busy
+  localparam real StreamTarget = 0.25;
+
+  typedef enum int unsigned {
+    SlotHeadMiss,
+    SlotHeadJoin,
+    SlotHeadHit,
+    SlotRefused,
+    SlotRetryRoom,
+    SlotRetryOther,
+    SlotFill,
+    SlotReplayFirst,
+    SlotReplayJoined,
+    SlotWalk,
+    SlotHeld,
+    SlotEmpty,
+    SlotKinds
+  } slot_e;
+
+  bit              stream_measure = 1'b0;
+  longint unsigned slot_count   [SlotKinds];
+  bit              t_held_before = 1'b0;
+  longint unsigned stream_cycles = 0;
+  longint unsigned inflight_sum = 0;
+  longint unsigned lines_done = 0;
+  longint unsigned lifetime_sum = 0;
+  longint unsigned queue_sum = 0;
+  longint unsigned memory_sum = 0;
+  longint unsigned beats_sum = 0;
+  longint unsigned replay_sum = 0;
+  longint unsigned lifetime_max = 0;
+  longint unsigned lifetimes_counted = 0;
+  longint unsigned replay_stall = 0;
+  longint unsigned replay_gap = 0;
+  longint unsigned ready_sum = 0;
+  longint unsigned wbs_at_start = 0;
+  longint unsigned mshr_alloc_at[NumMshr];
+  longint unsigned mshr_read_at [NumMshr];
+  longint unsigned mshr_first_at[NumMshr];
+  longint unsigned mshr_last_at [NumMshr];
+  bit              mshr_seen    [NumMshr];
+
+  always @(posedge clk) begin
+    slot_e slot;
+    if (rst_n) begin
+      // D-stage slot
+      slot = SlotEmpty;
+      if (!dut.d_valid) begin
+        slot = t_held_before ? SlotHeld : SlotEmpty;
+      end else begin
+        unique case (dut.d_src)
+          rz_l2_pkg::L2_SRC_FILL: slot = SlotFill;
+          rz_l2_pkg::L2_SRC_REPLAY: slot = (dut.d_slot == '0) ? SlotReplayFirst : SlotReplayJoined;
+          rz_l2_pkg::L2_SRC_WALK, rz_l2_pkg::L2_SRC_FINISH: slot = SlotWalk;
+          default: begin
+            if (dut.d_retry) slot = SlotRetryRoom;
+            else if (dut.dec_refuse) slot = SlotRefused;
+            else if (dut.dec_retry) slot = SlotRetryOther;
+            else if (dut.dec_alloc) slot = SlotHeadMiss;
+            else if (dut.dec_join) slot = SlotHeadJoin;
+            else slot = SlotHeadHit;
+          end
+        endcase
+      end
+      t_held_before = dut.u_tag_stage.t_valid_q && !dut.u_tag_stage.t_advance;
+
+      if (stream_measure) begin
+        stream_cycles++;
+        slot_count[slot]++;
+        inflight_sum += $countones(dut.u_mshr.valid_q);
+        if (dut.replay_valid && !dut.replay_ready) replay_stall++;
+        if (dut.u_mshr.ready_valid && !dut.replay_valid) replay_gap++;
+        ready_sum += dut.u_mshr.unused_ready_count;
+      end
+
+      // MSHR life
+      if (dut.dec_alloc) begin
+        mshr_alloc_at[dut.alloc_index] = cycle;
+        mshr_seen[dut.alloc_index] = stream_measure;
+      end
+      if (rd_valid && rd_ready) mshr_read_at[rd.mshr] = cycle;
+      if (dut.d_fill && !dut.d_fill_last) mshr_first_at[dut.d_mshr] = cycle;
+      if (dut.d_fill && dut.d_fill_last) mshr_last_at[dut.d_mshr] = cycle;
+      if (dut.replay_free) begin
+        longint unsigned life;
+        life = cycle - mshr_alloc_at[dut.d_mshr];
+        if (life > lifetime_max) lifetime_max = life;
+        if (stream_measure) lines_done++;
+        if (mshr_seen[dut.d_mshr]) begin
+          lifetimes_counted++;
+          lifetime_sum += life;
+          queue_sum += mshr_read_at[dut.d_mshr] - mshr_alloc_at[dut.d_mshr];
+          memory_sum += mshr_first_at[dut.d_mshr] - mshr_read_at[dut.d_mshr];
+          beats_sum += mshr_last_at[dut.d_mshr] - mshr_first_at[dut.d_mshr];
+          replay_sum += cycle - mshr_last_at[dut.d_mshr];
+        end
+        mshr_seen[dut.d_mshr] = 1'b0;
+      end
+    end
+  end
+
+  bit stream_feed = 1'b0;
+  int unsigned stream_next = 0;
+  int unsigned stream_cus = NumCu;
+
+  task automatic feed_misses(int unsigned store_pct);
+    line_t recent[NumCu][$];
+    line_t line;
+    int unsigned q;
+    while (stream_feed) begin
+      for (int unsigned cu = 0; cu < stream_cus; cu++) begin
+        q = queue_of(cu, RZ_LANE_NORMAL);
+        if (pending[q].size() < StreamDepth) begin
+          if (recent[cu].size() > StoreLag && $urandom_range(99) < store_pct) begin
+            write(cu, recent[cu][0], random_mask(), random_data());
+          end else begin
+            // Consecutive lines walk the sets, so every set sees new tags
+            line = make_line(20000 + stream_next / 64, stream_next % 64);
+            stream_next++;
+            read(cu, line);
+            recent[cu].push_back(line);
+            if (recent[cu].size() > StoreLag + 1) void'(recent[cu].pop_front());
+          end
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic miss_stream_phase(string name, int unsigned store_pct);
+    real rate;
+    real inflight;
+    real lifetime;
+    real little;
+    foreach (slot_count[s]) slot_count[s] = 0;
+    stream_cycles = 0;
+    inflight_sum = 0;
+    lines_done = 0;
+    lifetime_sum = 0;
+    queue_sum = 0;
+    memory_sum = 0;
+    beats_sum = 0;
+    replay_sum = 0;
+    lifetimes_counted = 0;
+    replay_stall = 0;
+    replay_gap = 0;
+    ready_sum = 0;
+
+    stream_feed = 1'b1;
+    fork
+      feed_misses(store_pct);
+    join_none
+    repeat (StreamWarm) @(posedge clk);
+    wbs_at_start = mem_wbs;
+    stream_measure = 1'b1;
+    repeat (StreamWindow) @(posedge clk);
+    stream_measure = 1'b0;
+    stream_feed = 1'b0;
+    run_until_idle(name);
+
+    rate = real'(lines_done) / real'(stream_cycles);
+    inflight = real'(inflight_sum) / real'(stream_cycles);
+    lifetime = lifetimes_counted ? real'(lifetime_sum) / real'(lifetimes_counted) : 0.0;
+    $display("INFO %s: %0d lines in %0d cycles, %.3f lines per cycle (target %.2f)", name,
+             lines_done, stream_cycles, rate, StreamTarget);
+    $display("INFO %s: %.1f MSHRs in flight, lifetime %.1f cycles over %0d lines", name, inflight,
+             lifetime, lifetimes_counted);
+    if (lifetimes_counted != 0) begin
+      $display("INFO %s: lifetime split: to read %.1f, memory %.1f, beats %.1f, replay %.1f", name,
+               real'(queue_sum) / real'(lifetimes_counted),
+               real'(memory_sum) / real'(lifetimes_counted),
+               real'(beats_sum) / real'(lifetimes_counted),
+               real'(replay_sum) / real'(lifetimes_counted));
+    end
+    $display("INFO %s: %0d write-backs, replay waited on T in %0d cycles", name,
+             mem_wbs - wbs_at_start, replay_stall);
+    $display("INFO %s: %.1f MSHRs queued to replay, none offered in %0d of those cycles", name,
+             real'(ready_sum) / real'(stream_cycles), replay_gap);
+    $display("INFO %s: slots head miss %0d, head join %0d, head hit %0d, refused %0d", name,
+             slot_count[SlotHeadMiss], slot_count[SlotHeadJoin], slot_count[SlotHeadHit],
+             slot_count[SlotRefused]);
+    $display("INFO %s: slots retry for response room %0d, other retry %0d, fill beat %0d", name,
+             slot_count[SlotRetryRoom], slot_count[SlotRetryOther], slot_count[SlotFill]);
+    $display("INFO %s: slots replay first %0d, replay joined %0d, walk %0d, held %0d, empty %0d",
+             name, slot_count[SlotReplayFirst], slot_count[SlotReplayJoined], slot_count[SlotWalk],
+             slot_count[SlotHeld], slot_count[SlotEmpty]);
+    if (rate < StreamTarget) begin
+      $display("INFO %s: %.3f lines per cycle is below the %.2f the port needs", name, rate,
+               StreamTarget);
+    end
+
+    // The measurement must add up: every cycle has one slot, and the
+    // in-flight mean agrees with rate times lifetime (Little's law).
+    if (slot_count.sum() != stream_cycles) fail($sformatf("%s: slots do not add up", name));
+    if (lines_done == 0 || lifetimes_counted == 0) begin
+      fail($sformatf("%s: no line finished in the window", name));
+    end else begin
+      little = rate * lifetime;
+      if (little < 0.85 * inflight || little > 1.15 * inflight) begin
+        fail($sformatf("%s: %.1f MSHRs in flight against %.1f from rate and lifetime", name,
+                       inflight, little));
+      end
+    end
+    if (lifetime_max > WayWaitBound) begin
+      fail($sformatf("%s: an MSHR lived %0d cycles, above %0d", name, lifetime_max, WayWaitBound));
+    end
+  endtask
+
+  task automatic test_miss_stream();
+    if (!$value$plusargs("stream_cus=%d", stream_cus)) stream_cus = NumCu;
+    lat_min = StreamLatency;
+    lat_max = StreamLatency;
+    miss_stream_phase("miss_stream reads", 0);
+    miss_stream_phase("miss_stream 30% stores", 30);
+  endtask
+
   // Main
   string test_name;
 
@@ -2606,6 +2832,7 @@ module tb_rz_l2_bank;
       "plru_reuse": fork test_plru_reuse(); join
       "walk_way_reuse": fork test_walk_way_reuse(); join
       "retire_forward": fork test_retire_forward(); join
+      "miss_stream": fork test_miss_stream(); join
       default: fail({"unknown test ", test_name});
     endcase
 
