@@ -2591,6 +2591,7 @@ module tb_rz_l2_bank;
   longint unsigned replay_stall = 0;
   longint unsigned replay_gap = 0;
   longint unsigned ready_sum = 0;
+  longint unsigned granted_sum = 0;
   longint unsigned wbs_at_start = 0;
   longint unsigned mshr_alloc_at[NumMshr];
   longint unsigned mshr_read_at [NumMshr];
@@ -2629,6 +2630,7 @@ module tb_rz_l2_bank;
         if (dut.replay_valid && !dut.replay_ready) replay_stall++;
         if (dut.u_mshr.ready_valid && !dut.replay_valid) replay_gap++;
         ready_sum += dut.u_mshr.unused_ready_count;
+        granted_sum += dut.u_mshr.grant_count;
       end
 
       // MSHR life
@@ -2703,6 +2705,7 @@ module tb_rz_l2_bank;
     replay_stall = 0;
     replay_gap = 0;
     ready_sum = 0;
+    granted_sum = 0;
 
     stream_feed = 1'b1;
     fork
@@ -2734,6 +2737,8 @@ module tb_rz_l2_bank;
              mem_wbs - wbs_at_start, replay_stall);
     $display("INFO %s: %.1f MSHRs queued to replay, none offered in %0d of those cycles", name,
              real'(ready_sum) / real'(stream_cycles), replay_gap);
+    $display("INFO %s: %.1f MSHRs free and held for owed CUs", name,
+             real'(granted_sum) / real'(stream_cycles));
     $display("INFO %s: slots head miss %0d, head join %0d, head hit %0d, refused %0d", name,
              slot_count[SlotHeadMiss], slot_count[SlotHeadJoin], slot_count[SlotHeadHit],
              slot_count[SlotRefused]);
