@@ -182,6 +182,12 @@ different lines lose the fill order, which nothing relies on. An MSHR still
 waits behind at most 63 others with four targets each, so the walk's bound is
 unchanged.
 
+The ready set has no gap between MSHRs, so replays can run back to back. The
+first experiment above showed that this makes convoys while slots are short.
+With two slots per line they should not be short, and `miss_stream` will show
+whether convoys form (its memory time per read would rise above 206 cycles).
+If they do, we keep one slot in two open to heads while MSHRs are queued.
+
 ### Interactions
 
 - **Same-line order.** Target 0 is installed and answered first, then the
