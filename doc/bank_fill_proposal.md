@@ -85,13 +85,15 @@ has the same shape. There the README counts 266 fill beats, 133 replays and
 390 heads (234 refused) in 817 cycles, so the tag stage was nearly full, a
 third of its slots went to fill beats and 29% to refused heads.
 
-Two experiments on a scratch copy of the RTL (not on this branch) check the
-slot model:
+Three experiments on scratch copies of the RTL (not on this branch) check
+the slot model. The last two drop fill data, so their data checks fail, and
+only their rates count.
 
 | Copy | Reads only | 30% stores | What it shows |
 |---|---|---|---|
 | Replay FIFO pops with the last issue, so replays go back to back | 0.164, lifetime 333 | 0.164 | Worse. With the gaps gone, replays lock heads out until the queue drains, and the misses then leave and return in bursts of 64. A read now takes 227 cycles to its first beat instead of 206, which fits bursts of 128 beats delivered one per cycle. |
-| First fill beat does not take the D slot (its data is dropped, so the data checks fail; the rate only) | 0.223, lifetime 226 | 0.213 | Three slots per line give +23%. The replay wait falls from 89 to 10 cycles. Refusals still take 29.5% of the slots, and 4.4 free MSHRs on average wait for owed CUs. |
+| First fill beat does not take the D slot | 0.223, lifetime 226 | 0.213 | Three slots per line give +23%. The replay wait falls from 89 to 10 cycles. Refusals still take 29.5% of the slots, and 4.4 free MSHRs on average wait for owed CUs. |
+| No fill beat takes the D slot, the MSHR sees the beats directly, and the first replay sets the line `CLEAN` (assertions off) | 0.283, lifetime 211, 59.8 in flight | 0.281, lifetime 210 | Two slots per line. Seed 2 gives 0.281 and 0.282. Refusals now take 38% of the slots and hazard holds 5% to 7%, but those slots are spare. 3.1 free MSHRs on average wait for owed CUs. |
 
 ## Candidate fixes
 
@@ -99,7 +101,7 @@ slot model:
 |---|---|---|---|
 | None (today) | 4 | 0.181 measured | Ceiling 0.25 with no slot lost |
 | Fill beats written outside the pipeline, one install slot per line | 3 | 0.223 measured on the copy above | Ceiling 0.333, still below the target with the refusals we see |
-| The above, with the install in the slot of the first target's replay, answered from the fill | 2 | about 0.27 (estimate, not run) | Ceiling 0.5, so the slots stop being the limit and the MSHRs become it. A lifetime of about 215 cycles (206 to the first beat, 3 between beats, a few to the install) with the 4 to 6 entries held for owed CUs taken off gives (64 - 5) / 215 = 0.27. |
+| The above, with the install in the slot of the first target's replay, answered from the fill | 2 | 0.28 measured on the third copy above | Ceiling 0.5, so the slots stop being the limit and the MSHRs become it. A lifetime of 211 cycles with about 3 entries held for owed CUs gives (64 - 3) / 211 = 0.29, close to what the copy shows. |
 | Refused heads kept out of T | 4 | 0.25 at most | Its slots only matter while slots are short. The bank cannot turn a head away before it sees it, because the crossbar's ready must not depend on its valid, so this needs an interface change. The back-to-back replay copy shows that starving heads makes convoys. |
 | MSHRs freed sooner when their replays wait on set conflicts | 4 | +3 to +4% at most | Hazard holds are 2.6% to 4.5% of the slots. The long wait after the fill is queueing for T, not conflicts. |
 
