@@ -9,7 +9,8 @@ exactly 0.25 lines per cycle with no slot lost, and slots are lost. We
 propose to write fill beats into a per-MSHR fill-line RAM outside the
 pipeline and to install the line in the same slot that replays its first
 target, answering that target from the fill. A missed line then costs two
-slots.
+slots, and a scratch copy that models the slot use reaches 0.28 lines per
+cycle.
 
 ## Measurements
 
@@ -100,7 +101,7 @@ only their rates count.
 | Candidate | Slots per line | Estimated rate | Notes |
 |---|---|---|---|
 | None (today) | 4 | 0.181 measured | Ceiling 0.25 with no slot lost |
-| Fill beats written outside the pipeline, one install slot per line | 3 | 0.223 measured on the copy above | Ceiling 0.333, still below the target with the refusals we see |
+| Fill beats written outside the pipeline, one install slot per line | 3 | 0.223 measured on the second copy above | Ceiling 0.333, still below the target with the refusals we see |
 | The above, with the install in the slot of the first target's replay, answered from the fill | 2 | 0.28 measured on the third copy above | Ceiling 0.5, so the slots stop being the limit and the MSHRs become it. A lifetime of 211 cycles with about 3 entries held for owed CUs gives (64 - 3) / 211 = 0.29, close to what the copy shows. |
 | Refused heads kept out of T | 4 | 0.25 at most | Its slots only matter while slots are short. The bank cannot turn a head away before it sees it, because the crossbar's ready must not depend on its valid, so this needs an interface change. The back-to-back replay copy shows that starving heads makes convoys. |
 | MSHRs freed sooner when their replays wait on set conflicts | 4 | +3 to +4% at most | Hazard holds are 2.6% to 4.5% of the slots. The long wait after the fill is queueing for T, not conflicts. |
@@ -185,7 +186,8 @@ waits behind at most 63 others with four targets each, so the walk's bound is
 unchanged.
 
 The ready set has no gap between MSHRs, so replays can run back to back. The
-first experiment above showed that this makes convoys while slots are short.
+first experiment above showed that this makes convoys while slots are short,
+and the third copy kept the FIFO with its gap, so it does not tell.
 With two slots per line they should not be short, and `miss_stream` will show
 whether convoys form (its memory time per read would rise above 206 cycles).
 If they do, we keep one slot in two open to heads while MSHRs are queued.
