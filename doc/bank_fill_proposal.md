@@ -86,8 +86,8 @@ has the same shape. There the README counts 266 fill beats, 133 replays and
 390 heads (234 refused) in 817 cycles, so the tag stage was nearly full, a
 third of its slots went to fill beats and 29% to refused heads.
 
-Three experiments on scratch copies of the RTL (not on this branch) check
-the slot model. The last two drop fill data, so their data checks fail, and
+Four experiments on scratch copies of the RTL (not on this branch) check
+the slot model. The last three drop fill data, so their data checks fail, and
 only their rates count.
 
 | Copy | Reads only | 30% stores | What it shows |
@@ -95,6 +95,7 @@ only their rates count.
 | Replay FIFO pops with the last issue, so replays go back to back | 0.164, lifetime 333 | 0.164 | Worse. With the gaps gone, replays lock heads out until the queue drains, and the misses then leave and return in bursts of 64. A read now takes 227 cycles to its first beat instead of 206, which fits bursts of 128 beats delivered one per cycle. |
 | First fill beat does not take the D slot | 0.223, lifetime 226 | 0.213 | Three slots per line give +23%. The replay wait falls from 89 to 10 cycles. Refusals still take 29.5% of the slots, and 4.4 free MSHRs on average wait for owed CUs. |
 | No fill beat takes the D slot, the MSHR sees the beats directly, and the first replay sets the line `CLEAN` (assertions off) | 0.283, lifetime 211, 59.8 in flight | 0.281, lifetime 210 | Two slots per line. Seed 2 gives 0.281 and 0.282. Refusals now take 38% of the slots and hazard holds 5% to 7%, but those slots are spare. 3.1 free MSHRs on average wait for owed CUs. |
+| The third copy with the replay FIFO of the first, so replays go back to back | 0.282, lifetime 211 | 0.283, lifetime 210 | No convoys once slots are spare. Seed 2 gives 0.283 in both phases. |
 
 ## Candidate fixes
 
@@ -187,10 +188,8 @@ unchanged.
 
 The ready set has no gap between MSHRs, so replays can run back to back. The
 first experiment above showed that this makes convoys while slots are short,
-and the third copy kept the FIFO with its gap, so it does not tell.
-With two slots per line they should not be short, and `miss_stream` will show
-whether convoys form (its memory time per read would rise above 206 cycles).
-If they do, we keep one slot in two open to heads while MSHRs are queued.
+but the fourth showed none with two slots per line. `miss_stream` would show
+a convoy as memory time per read above 206 cycles.
 
 ### Interactions
 
