@@ -242,7 +242,7 @@ must be run again (`make model`) and its state count and time recorded.
 
 | Test | What it must show |
 |---|---|
-| `miss_stream` (bank) | at least 0.25 lines per cycle in both phases, lifetime near 215 cycles, no fill-beat slots. Once the change lands, the rate check becomes a failure. |
+| `miss_stream` (bank) | at least 0.25 lines per cycle in both phases, lifetime near 211 cycles, no fill-beat slots. Once the change lands, a rate below 0.25 fails the test. Its lifetime split reads fill beats in D today, so it must follow them to the fill-line RAM. |
 | `miss_stream` (top level) | the port target with two banks per port |
 | `merge_read`, `merge_join`, `merge_many`, `merge_retire` | partial lines merged through the fill-line RAM, and the retire entry replaced by the install |
 | `merge_error`, `random_errors` | errors on the first beat, the last beat and both, with a read, an atomic and joined writes behind |
