@@ -90,6 +90,7 @@ module rz_l2_mshr
   localparam int unsigned FreeW = MshrIdW + 1;
   localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
   localparam int unsigned FifoCountW = $clog2(NumMshr + 1);
+  localparam int unsigned QueueCountW = $clog2(NumMshr);
 
   typedef logic [MshrIdW-1:0] mshr_index_t;
 
@@ -187,23 +188,35 @@ module rz_l2_mshr
     end
   end
 
-  // Replay queue
-  logic                         ready_push;
-  mshr_index_t                  ready_push_index;
-  logic                         ready_pop;
-  logic                         ready_valid;
-  mshr_index_t                  ready_head;
-  logic                         ready_room;
-  logic        [FifoCountW-1:0] unused_ready_count;
-  logic                         head_more;
-  logic                         issue;
-  logic                         replay_valid_q;
-  mshr_index_t                  replay_index_q;
-  logic        [   L2SlotW-1:0] replay_slot_q;
+  // Replay queue. Its head sits in a register of its own, so the pop decision
+  // starts at a flop and not behind the FIFO's read mux. The FIFO holds the
+  // entries queued behind the head.
+  logic                          ready_push;
+  mshr_index_t                   ready_push_index;
+  logic                          ready_pop;
+  logic                          ready_valid_q;
+  mshr_index_t                   ready_head_q;
+  logic                          ready_room;
+  logic                          head_more;
+  logic                          issue;
+  logic                          replay_valid_q;
+  mshr_index_t                   replay_index_q;
+  logic        [    L2SlotW-1:0] replay_slot_q;
+  logic        [    NumMshr-1:0] entry_more;
+  logic                          head_load;
+  logic                          queue_push;
+  logic                          queue_room;
+  logic                          queue_valid;
+  mshr_index_t                   queue_head;
+  logic        [QueueCountW-1:0] unused_queue_count;
 
-  assign head_more = ready_valid && (next_q[ready_head] != count_q[ready_head]);
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) entry_more[i] = (next_q[i] != count_q[i]);
+  end
+
+  assign head_more = ready_valid_q && entry_more[ready_head_q];
   assign issue = head_more && (!replay_valid_q || replay_ready_i);
-  assign ready_pop = ready_valid && !head_more;
+  assign ready_pop = ready_valid_q && !head_more;
 
   // The fill and a join both land in the D stage, so at most one push per
   // cycle. A join into a filled entry re-queues it unless it is still queued,
@@ -214,25 +227,40 @@ module rz_l2_mshr
     if (fill_i && fill_last_i) begin
       ready_push = 1'b1;
     end else if (join_i && filled_q[join_index_i] &&
-                 (!queued_q[join_index_i] || (ready_pop && ready_head == join_index_i))) begin
+                 (!queued_q[join_index_i] || (ready_pop && ready_head_q == join_index_i))) begin
       ready_push = 1'b1;
       ready_push_index = join_index_i;
     end
   end
 
+  // A push into an empty queue goes straight to the head
+  assign head_load  = !ready_valid_q || ready_pop;
+  assign queue_push = ready_push && !(head_load && !queue_valid);
+  assign ready_room = !queue_push || queue_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_valid_q <= 1'b0;
+      ready_head_q  <= '0;
+    end else if (head_load) begin
+      ready_valid_q <= queue_valid || ready_push;
+      ready_head_q  <= queue_valid ? queue_head : ready_push_index;
+    end
+  end
+
   rz_fifo #(
       .data_t(mshr_index_t),
-      .Depth (NumMshr)
+      .Depth (NumMshr - 1)
   ) u_ready_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(ready_push),
-      .push_ready_o(ready_room),
+      .push_valid_i(queue_push),
+      .push_ready_o(queue_room),
       .push_data_i (ready_push_index),
-      .pop_valid_o (ready_valid),
-      .pop_ready_i (ready_pop),
-      .pop_data_o  (ready_head),
-      .count_o     (unused_ready_count)
+      .pop_valid_o (queue_valid),
+      .pop_ready_i (head_load),
+      .pop_data_o  (queue_head),
+      .count_o     (unused_queue_count)
   );
 
   // Target RAM. A request that may allocate writes slot 0 of the free entry
@@ -259,7 +287,7 @@ module rz_l2_mshr
       .waddr_i(target_waddr),
       .wdata_i(target_i),
       .re_i   (issue),
-      .raddr_i({ready_head, next_q[ready_head][L2SlotW-1:0]}),
+      .raddr_i({ready_head_q, next_q[ready_head_q][L2SlotW-1:0]}),
       .rdata_o(target_rdata)
   );
 
@@ -270,8 +298,8 @@ module rz_l2_mshr
       replay_slot_q  <= '0;
     end else if (issue) begin
       replay_valid_q <= 1'b1;
-      replay_index_q <= ready_head;
-      replay_slot_q  <= next_q[ready_head][L2SlotW-1:0];
+      replay_index_q <= ready_head_q;
+      replay_slot_q  <= next_q[ready_head_q][L2SlotW-1:0];
     end else if (replay_ready_i) begin
       replay_valid_q <= 1'b0;
     end
@@ -349,8 +377,8 @@ module rz_l2_mshr
       if (alloc_i && !replay_free_o) free_count_q <= free_count_q - 1'b1;
       else if (replay_free_o && !alloc_i) free_count_q <= free_count_q + 1'b1;
 
-      if (issue) next_q[ready_head] <= next_q[ready_head] + 1'b1;
-      if (ready_pop) queued_q[ready_head] <= 1'b0;
+      if (issue) next_q[ready_head_q] <= next_q[ready_head_q] + 1'b1;
+      if (ready_pop) queued_q[ready_head_q] <= 1'b0;
       if (ready_push) queued_q[ready_push_index] <= 1'b1;
 
       if (join_i) count_q[join_index_i] <= count_q[join_index_i] + 1'b1;
@@ -418,6 +446,8 @@ module rz_l2_mshr
   ));
   ready_fifo_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_push |-> ready_room);
+  queue_behind_head_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid |-> ready_valid_q);
   rd_fifo_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> rd_room);
   grant_backed_a :
