@@ -161,17 +161,38 @@ module rz_l2_rsp_queue
     end
   end
 
-  // Occupancy
-  always_comb begin
-    count_o = '0;
-    for (int unsigned c = 0; c < NumCu; c++) cu_count_o[c] = '0;
-    for (int unsigned i = 0; i < Depth; i++) begin
-      count_o = count_o + CountW'(valid_q[i]);
-      if (valid_q[i]) begin
-        cu_count_o[cu_q[i][CuW-1:0]] = cu_count_o[cu_q[i][CuW-1:0]] + 1'b1;
+  // Occupancy. The counts are kept in registers and move with each push and
+  // pop, because the tag stage's admission check adds to them in the same
+  // cycle and a count made from valid_q left it no time.
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] cu_count_q [NumCu];
+  logic [CountW-1:0] push_count;
+
+  assign push_count = CountW'(push_old_i) + CountW'(push_new_i) + CountW'(push_park_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      for (int unsigned c = 0; c < NumCu; c++) cu_count_q[c] <= '0;
+    end else begin
+      count_q <= count_q + push_count - CountW'(pop);
+      for (int unsigned c = 0; c < NumCu; c++) begin
+        logic [CountW-1:0] cu_push;
+        logic              cu_pop;
+        cu_push = CountW'(push_old_i && (push_old_cu_i[CuW-1:0] == CuW'(c))) +
+            CountW'(push_new_i && (push_new_cu_i[CuW-1:0] == CuW'(c))) +
+            CountW'(push_park_i && (push_park_cu_i[CuW-1:0] == CuW'(c)));
+        cu_pop = 1'b0;
+        for (int unsigned i = 0; i < Depth; i++) begin
+          if (select[i] && (cu_q[i][CuW-1:0] == CuW'(c))) cu_pop = pop;
+        end
+        cu_count_q[c] <= cu_count_q[c] + cu_push - CountW'(cu_pop);
       end
     end
   end
+
+  assign count_o = count_q;
+  assign cu_count_o = cu_count_q;
 
 `ifndef SYNTHESIS
   old_push_room_a :
@@ -184,6 +205,27 @@ module rz_l2_rsp_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select));
   send_with_credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xrsp_valid_o |-> credit_i[xrsp_cu_o[CuW-1:0]]);
+  // Counts made afresh from the entries
+  logic [CountW-1:0] valid_count;
+  logic [CountW-1:0] valid_cu_count[NumCu];
+
+  always_comb begin
+    valid_count = '0;
+    for (int unsigned c = 0; c < NumCu; c++) valid_cu_count[c] = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      valid_count = valid_count + CountW'(valid_q[i]);
+      if (valid_q[i]) begin
+        valid_cu_count[cu_q[i][CuW-1:0]] = valid_cu_count[cu_q[i][CuW-1:0]] + 1'b1;
+      end
+    end
+  end
+
+  count_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == valid_count);
+  for (genvar c = 0; c < NumCu; c++) begin : g_cu_count_check
+    cu_count_matches_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cu_count_q[c] == valid_cu_count[c]);
+  end
   no_send_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !xrsp_valid_o);
 `endif
