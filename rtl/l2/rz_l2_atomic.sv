@@ -41,8 +41,28 @@ module rz_l2_atomic
   assign operand = size64_i ? operand_i : {{HalfW{1'b0}}, operand_i[HalfW-1:0]};
   assign compare = size64_i ? compare_i : {{HalfW{1'b0}}, compare_i[HalfW-1:0]};
 
-  // Arithmetic
-  assign sum = old_value + operand;
+  // Arithmetic. The add is written out as a Kogge-Stone prefix, because the
+  // synthesis script's ABC pass turns a plain + into a 64-stage ripple chain,
+  // and the sum feeds the same-word forward into the next cycle's atomic.
+  always_comb begin
+    logic [WordW-1:0] carry_generate;
+    logic [WordW-1:0] carry_propagate;
+    logic [WordW-1:0] next_generate;
+    logic [WordW-1:0] next_propagate;
+    carry_generate  = old_value & operand;
+    carry_propagate = old_value ^ operand;
+    for (int unsigned span = 1; span < WordW; span = span * 2) begin
+      next_generate  = carry_generate;
+      next_propagate = carry_propagate;
+      for (int unsigned i = span; i < WordW; i++) begin
+        next_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+        next_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
+      end
+      carry_generate  = next_generate;
+      carry_propagate = next_propagate;
+    end
+    sum = old_value ^ operand ^ {carry_generate[WordW-2:0], 1'b0};
+  end
 
   always_comb begin
     if (size64_i) begin

@@ -64,6 +64,9 @@ module rz_l2_exec_stage
     output logic [ LineW-1:0] w_line_o
 );
 
+  localparam int unsigned Dwords = LineW / WordW;
+  localparam int unsigned DwordW = $clog2(Dwords);
+
   // A and W stage registers
   logic                    a_valid_q;
   l2_req_t                 a_req_q;
@@ -79,6 +82,8 @@ module rz_l2_exec_stage
   logic    [LineAddrW-1:0] a_evict_line_q;
   l2_det_t                 a_det_q;
   logic                    a_handover_q;
+  logic    [    WordW-1:0] a_word_q;
+  logic    [   Dwords-1:0] a_slot_q;
 
   logic                    w_valid_q;
   logic    [   L2SetW-1:0] w_set_q;
@@ -86,18 +91,42 @@ module rz_l2_exec_stage
   logic    [    LineW-1:0] w_line_q;
 
   logic    [    LineW-1:0] new_line;
+  logic    [    WordW-1:0] atomic_word;
+  logic                    a_atomic;
 
-  // Newest copy of the M-stage way
-  logic                    a_forward;
-  logic                    w_forward;
-  logic    [    LineW-1:0] stored_line;
-  logic    [    LineW-1:0] m_line;
+  assign a_atomic = (a_op_q == L2_OP_ATOMIC);
+
+  // Newest copy of the M-stage way. The atomic's new word comes out of the
+  // adder late in the cycle, so it goes in last, over everything else.
+  logic              a_forward;
+  logic              w_forward;
+  logic              atomic_forward;
+  logic [ LineW-1:0] stored_line;
+  logic [ LineW-1:0] base_line;
+  logic [ LineW-1:0] m_line;
+  logic [DwordW-1:0] m_dword;
+  logic [ WordW-1:0] m_word;
+  logic [ LineW-1:0] merged_line;
 
   assign a_forward = a_valid_q && a_writes_line_q && (a_set_q == m_set_i) && (a_way_q == m_way_i);
   assign w_forward = w_valid_q && (w_set_q == m_set_i) && (w_way_q == m_way_i);
+  assign atomic_forward = a_forward && a_atomic;
   assign stored_line = w_forward ? w_line_q : read_line_i;
-  assign m_line = a_forward ? new_line : stored_line;
+  assign base_line = !a_forward ? stored_line : (a_atomic ? a_line_q : merged_line);
+
+  always_comb begin
+    for (int unsigned i = 0; i < Dwords; i++) begin
+      m_line[i*WordW+:WordW] = (atomic_forward && a_slot_q[i]) ? atomic_word :
+          base_line[i*WordW+:WordW];
+    end
+  end
+
   assign m_line_o = m_line;
+
+  // Word of an atomic, picked in M
+  assign m_dword = m_req_i.addr[OffsetW-1:3];
+  assign m_word = (atomic_forward && a_slot_q[m_dword]) ? atomic_word :
+      base_line[m_dword*WordW+:WordW];
 
   // Responses made in M
   always_comb begin
@@ -179,24 +208,29 @@ module rz_l2_exec_stage
       a_line_q       <= m_line;
       a_evict_mask_q <= m_evict_mask_i;
       a_evict_line_q <= m_evict_line_i;
+      a_word_q       <= m_word;
+      a_slot_q       <= Dwords'(1) << m_dword;
     end
   end
 
-  // Atomic unit and write merge
+  // Atomic unit and write merge. The unit gets a line of one word, the one
+  // picked in M, so it has no word select of its own and its adder starts at
+  // a flop.
   logic [LineW-1:0] atomic_line;
   logic [WordW-1:0] atomic_old;
-  logic [LineW-1:0] merged_line;
 
   rz_l2_atomic u_atomic (
       .amo_i    (a_req_q.amo),
       .size64_i (a_req_q.size64),
-      .offset_i (a_req_q.addr[OffsetW-1:0]),
+      .offset_i (OffsetW'(a_req_q.addr[2:0])),
       .operand_i(a_req_q.data[WordW-1:0]),
       .compare_i(a_req_q.data[2*WordW-1:WordW]),
-      .line_i   (a_line_q),
+      .line_i   (LineW'(a_word_q)),
       .line_o   (atomic_line),
       .old_o    (atomic_old)
   );
+
+  assign atomic_word = atomic_line[WordW-1:0];
 
   always_comb begin
     for (int unsigned b = 0; b < LineBytes; b++) begin
@@ -204,7 +238,15 @@ module rz_l2_exec_stage
     end
   end
 
-  assign new_line = (a_op_q == L2_OP_ATOMIC) ? atomic_line : merged_line;
+  always_comb begin
+    for (int unsigned i = 0; i < Dwords; i++) begin
+      if (a_atomic) begin
+        new_line[i*WordW+:WordW] = a_slot_q[i] ? atomic_word : a_line_q[i*WordW+:WordW];
+      end else begin
+        new_line[i*WordW+:WordW] = merged_line[i*WordW+:WordW];
+      end
+    end
+  end
 
   // Atomic responses, every opcode returns the old word
   always_comb begin
@@ -263,6 +305,10 @@ module rz_l2_exec_stage
   logic unused_req;
   assign unused_req = ^{a_req_q.kind, a_req_q.lane, a_req_q.order};
 
+  // Only the first word of the atomic unit's line carries anything
+  logic unused_atomic_line;
+  assign unused_atomic_line = ^atomic_line[LineW-1:WordW];
+
 `ifndef SYNTHESIS
   // The tag stage keeps reads one cycle behind a same-set writer
   read_not_from_atomic_a :
@@ -277,6 +323,28 @@ module rz_l2_exec_stage
   handover_no_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       a_valid_q && a_handover_q |-> (a_op_q == L2_OP_NONE) && !a_writes_line_q && !a_evict_q);
+  word_matches_line_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q |-> (a_slot_q == (Dwords'(1) << a_req_q.addr[OffsetW-1:3])) &&
+      (a_word_q == a_line_q[a_req_q.addr[OffsetW-1:3]*WordW+:WordW]));
+  // The atomic unit's prefix adder against a plain add
+  logic [WordW-1:0] add_word;
+
+  always_comb begin
+    add_word = a_word_q + a_req_q.data[WordW-1:0];
+    if (!a_req_q.size64) begin
+      add_word = a_word_q;
+      if (a_req_q.addr[2]) begin
+        add_word[WordW-1:WordW/2] = a_word_q[WordW-1:WordW/2] + a_req_q.data[WordW/2-1:0];
+      end else begin
+        add_word[WordW/2-1:0] = a_word_q[WordW/2-1:0] + a_req_q.data[WordW/2-1:0];
+      end
+    end
+  end
+
+  atomic_add_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_atomic && (a_req_q.amo == RZ_AMO_ADD) |-> atomic_word == add_word);
   one_response_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_valid_i && m_rsp_atomic_i |-> m_rsp_i == L2_RSP_NONE);
