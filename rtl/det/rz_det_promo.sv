@@ -236,8 +236,11 @@ module rz_det_promo
         if (park_valid_i && (park_slot_i == EntryW'(p))) ready_q[p] <= 1'b1;
         if (take && (out_index_q == EntryW'(p))) valid_q[p] <= 1'b0;
 
-        if (alloc_i && alloc_onehot[p]) begin
-          valid_q[p]       <= 1'b1;
+        // The free entry that alloc_i would take is written every cycle,
+        // because only valid_q may wait for the park decision, which comes
+        // late. Nothing reads an entry's fields while it is not valid.
+        if (alloc_i && alloc_onehot[p]) valid_q[p] <= 1'b1;
+        if (alloc_onehot[p]) begin
           ready_q[p]       <= alloc_fence_i;
           fence_q[p]       <= alloc_fence_i;
           id_q[p]          <= alloc_id_i;
@@ -252,11 +255,12 @@ module rz_det_promo
     end
   end
 
-  // Age pairs: every parked entry is older than the new one
+  // Age pairs: every parked entry is older than the new one. Like the fields,
+  // the pairs of the free entry are written whether or not it is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
-    end else if (alloc_i) begin
+    end else begin
       for (int unsigned a = 0; a < Entries; a++) begin
         for (int unsigned b = a + 1; b < Entries; b++) begin
           if (alloc_onehot[a]) age_q[pair_index(a, b)] <= 1'b0;

@@ -288,7 +288,26 @@ module rz_scope_detector
   assign touch = d_atomic && (hit || alloc);
   assign way = hit ? hit_way : d_victim;
   assign old_entry = d_copy_q.way[way];
-  assign evict_pending = (alloc && old_entry.valid) ? (old_entry.pending[0] | old_entry.pending[1]) : '0;
+
+  // The hit way comes one-hot from T, so it reads its entry without a mux
+  entry_t hit_entry;
+
+  always_comb begin
+    hit_entry = '0;
+    for (int unsigned w = 0; w < DetWays; w++) begin
+      if (d_hit_q[w]) hit_entry = hit_entry | d_copy_q.way[w];
+    end
+  end
+
+  // A victim with pending CUs is the least recently used way of a set whose
+  // ways are all valid and pending. We take it so instead of through the
+  // victim choice, because the drain and park logic hangs off this mask.
+  cu_mask_t               lru_pending;
+  logic     [DetWayW-1:0] lru_way;
+
+  assign lru_way = det_lru_pick(d_copy_q.lru, '1);
+  assign lru_pending = d_copy_q.way[lru_way].pending[0] | d_copy_q.way[lru_way].pending[1];
+  assign evict_pending = (alloc && (free_ways == '0) && (quiet_ways == '0)) ? lru_pending : '0;
 
   // Invalidate flag, taken from the writer and seen bits as the access read
   // them. For an RMW or a load this is the writer mask after the access's own
@@ -298,7 +317,7 @@ module rz_scope_detector
   always_comb begin
     clean_read = hit;
     for (int unsigned h = 0; h < DetHalves; h++) begin
-      if (d_halves_q[h] && ((old_entry.writer[h] & ~x_mask) != '0) && !old_entry.seen[h][d_cu_q[CuW-1:0]]) begin
+      if (d_halves_q[h] && ((hit_entry.writer[h] & ~x_mask) != '0) && !hit_entry.seen[h][d_cu_q[CuW-1:0]]) begin
         clean_read = 1'b0;
       end
     end
@@ -314,7 +333,7 @@ module rz_scope_detector
   always_comb begin
     hit_pending = '0;
     for (int unsigned h = 0; h < DetHalves; h++) begin
-      if (hit && d_halves_q[h]) hit_pending = hit_pending | old_entry.pending[h];
+      if (d_halves_q[h]) hit_pending = hit_pending | hit_entry.pending[h];
     end
   end
 
@@ -580,6 +599,12 @@ module rz_scope_detector
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cmd_sent));
   no_issue_while_out_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issue_all & cmd_out_q & ~done_mask) == '0);
+  victim_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid_q |-> evict_pending ==
+      ((alloc && old_entry.valid) ? (old_entry.pending[0] | old_entry.pending[1]) : '0));
+  hit_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_valid_q && hit |-> hit_entry == old_entry);
   quiet_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !rsp_valid_o && (cmd_valid_o == '0) &&
       !event_promotion_o && !event_drain_cmd_o && !event_evict_o && !event_evict_pending_o);
