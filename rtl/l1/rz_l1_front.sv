@@ -136,9 +136,17 @@ module rz_l1_front
   // Tag port
   // An atomic response looks its line up again, because a fill fetched
   // before the atomic was performed may have been installed meanwhile.
+  // The set does not wait for the slot pick, because it drives the address
+  // and victim logic of all four tag RAMs. We take the item's set when a fill
+  // waits or the CU could not fire, which matches the pick in every cycle
+  // that uses the port.
+  logic cu_asks;
+
+  assign cu_asks = cu_req_valid_i && running_q && cu_room;
   assign tag_read_o = (cu_fire && (cu_req_i.op != RZ_OP_FENCE)) || (select_item && item.atomic);
   assign tag_write_o = item_install && !item.err;
-  assign tag_set_o = select_item ? item_line[SetW-1:0] : cu_req_i.addr[OffsetW+:SetW];
+  assign tag_set_o = (fill_valid_i || !cu_asks) ? item_line[SetW-1:0] :
+      cu_req_i.addr[OffsetW+:SetW];
   assign tag_wdata_o = item_line[LineAddrW-1:SetW];
 
   // Fill buffer and miss table events
@@ -245,6 +253,12 @@ module rz_l1_front
   cu_request_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cu_req_valid_i && !cu_req_ready_o |=> cu_req_valid_i);
+  tag_set_cu_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cu_fire |-> tag_set_o == cu_req_i.addr[OffsetW+:SetW]);
+  tag_set_item_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_item |-> tag_set_o == item_line[SetW-1:0]);
   ready_low_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !cu_req_ready_o);
 `endif

@@ -156,12 +156,21 @@ module rz_l1_miss
     return index;
   endfunction
 
-  always_comb begin
-    free_count_o = '0;
-    for (int unsigned i = 0; i < MissEntries; i++) begin
-      free_count_o = free_count_o + MissCountW'(free_vec[i]);
+  // Free entries, counted in a register because the CU admission check in
+  // front of the tag port reads it. An entry leaves FREE only by alloc_i and
+  // returns only by retire_i or fill_done_i, each on a distinct entry.
+  logic [MissCountW-1:0] free_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= MissCountW'(MissEntries);
+    end else begin
+      free_count_q <= free_count_q - MissCountW'(alloc_i) + MissCountW'(retire_i) +
+          MissCountW'(fill_done_i);
     end
   end
+
+  assign free_count_o = free_count_q;
 
   assign alloc_idx_o = first_index(free_vec);
   assign s1_joinable_o = (joinable_vec != '0);
@@ -378,6 +387,9 @@ module rz_l1_miss
   retire_not_fill_done_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire_i && fill_done_i |-> (retire_idx_i != fill_done_idx_i));
+  free_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(free_count_q) == $countones(free_vec));
   replay_take_found_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_take_i |-> replay_found_o);
 
