@@ -5,18 +5,15 @@ module tb_rz_l2_retire;
 
   localparam int unsigned RetireDepth = 8;
   localparam int unsigned CountW = $clog2(RetireDepth + 1);
-  localparam int unsigned BeatBytes = BeatW / 8;
   localparam int unsigned WatchdogCycles = 20000;
 
   logic                 clk;
   logic                 rst_n;
   logic                 access;
-  logic                 fill;
-  logic                 fill_half;
+  logic                 install;
   logic [   L2SetW-1:0] set;
   logic [   L2WayW-1:0] way;
-  logic [    BeatW-1:0] fill_data;
-  logic [BeatBytes-1:0] fill_keep;
+  logic [    LineW-1:0] install_line;
   logic                 forward;
   logic [    LineW-1:0] forward_line;
   logic                 push;
@@ -35,12 +32,10 @@ module tb_rz_l2_retire;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .access_i      (access),
-      .fill_i        (fill),
-      .fill_half_i   (fill_half),
+      .install_i     (install),
       .set_i         (set),
       .way_i         (way),
-      .fill_data_i   (fill_data),
-      .fill_keep_i   (fill_keep),
+      .install_line_i(install_line),
       .forward_o     (forward),
       .forward_line_o(forward_line),
       .push_i        (push),
@@ -77,7 +72,7 @@ module tb_rz_l2_retire;
   int seen_forward_buffered;
   int seen_forward_pushed;
   int seen_forward_miss;
-  int seen_fills;
+  int seen_installs;
 
   function automatic int model_count();
     int total;
@@ -181,13 +176,11 @@ module tb_rz_l2_retire;
       seen_pops++;
     end
 
-    if (fill) begin
+    if (install) begin
       slot = model_find(set, way);
       if (slot >= 0) begin
-        seen_fills++;
-        for (int b = 0; b < BeatBytes; b++) begin
-          if (!fill_keep[b]) model_line[slot][(BeatBytes*fill_half+b)*8+:8] = fill_data[b*8+:8];
-        end
+        seen_installs++;
+        model_line[slot] = install_line;
       end
     end
 
@@ -215,12 +208,10 @@ module tb_rz_l2_retire;
   // Inputs idle, with defined payloads
   task automatic idle();
     access = 1'b0;
-    fill = 1'b0;
-    fill_half = 1'b0;
+    install = 1'b0;
     set = '0;
     way = '0;
-    fill_data = '0;
-    fill_keep = '0;
+    install_line = '0;
     push = 1'b0;
     push_set = '0;
     push_way = '0;
@@ -267,8 +258,8 @@ module tb_rz_l2_retire;
   endtask
 
   task automatic finish_test();
-    $display("retire/%s: %0d cycles, largest count %0d, %0d merges, %0d pops, %0d fills,", test_name,
-             cycle, seen_max_count, seen_merges, seen_pops, seen_fills);
+    $display("retire/%s: %0d cycles, largest count %0d, %0d merges, %0d pops, %0d installs,", test_name,
+             cycle, seen_max_count, seen_merges, seen_pops, seen_installs);
     $display("  forwards of %0d pushed and %0d buffered lines, %0d accesses that missed", seen_forward_pushed,
              seen_forward_buffered, seen_forward_miss);
     if (errors == 0) $display("PASS retire/%s seed %0d", test_name, first_seed);
@@ -347,9 +338,8 @@ module tb_rz_l2_retire;
   endtask
 
   // Reads of a buffered line, of a line pushed in the same cycle, and of a
-  // line with a fill beat into its entry
+  // line whose entry an install replaced
   task automatic test_forward();
-    logic [LineW-1:0] line;
     do_access(set_in_sub(5, 3), 4'(1));
     do_push(set_in_sub(5, 3), 4'(1), random_line());
     step();
@@ -366,17 +356,16 @@ module tb_rz_l2_retire;
     step();
     do_access(set_in_sub(6, 3), 4'(1));
     step();
-    // Fill beats into the buffered line under a keep mask
-    for (int half = 0; half < 2; half++) begin
+    // Installs over the buffered line, back to back and then alone
+    for (int k = 0; k < 2; k++) begin
       do_access(set_in_sub(5, 3), 4'(1));
-      fill = 1'b1;
-      fill_half = half[0];
-      line = random_line();
-      fill_data = line[BeatW-1:0];
-      fill_keep = line[LineW-1-:BeatBytes];
+      install = 1'b1;
+      install_line = random_line();
       step();
-      do_access(set_in_sub(5, 3), 4'(1));
-      step();
+      if (k == 1) begin
+        do_access(set_in_sub(5, 3), 4'(1));
+        step();
+      end
     end
     // Push of another line while D reads the first, then a read of it
     do_access(set_in_sub(5, 3), 4'(1));
@@ -390,11 +379,11 @@ module tb_rz_l2_retire;
     require(seen_forward_pushed >= 2, "forwards of a pushed line");
     require(seen_forward_buffered >= 6, "forwards of a buffered line");
     require(seen_forward_miss >= 3, "accesses that miss the buffer");
-    require(seen_fills == 2, "fill beats into an entry");
+    require(seen_installs == 2, "installs into an entry");
   endtask
 
   // Random traffic in a few lines, with the bank's rules: no new line into a
-  // full buffer, and no fill into a line pushed in the same cycle. Each phase
+  // full buffer, and no install into a line pushed in the same cycle. Each phase
   // has a busy sub-bank that takes most accesses and pushes, so the buffer
   // fills up behind it.
   function automatic int pick_sub(int busy_sub);
@@ -409,24 +398,22 @@ module tb_rz_l2_retire;
       if ($random(seed) % 8 != 0) begin
         do_access(set_in_sub($random(seed) & 3, pick_sub(busy_sub)), L2WayW'($random(seed) & 1));
         if ($random(seed) % 4 == 0) begin
-          fill = 1'b1;
-          fill_half = $random(seed);
-          fill_data = random_line();
-          fill_keep = BeatBytes'(random_line());
+          install = 1'b1;
+          install_line = random_line();
         end
       end
       if ($random(seed) % 2 == 0) begin
         do_push(set_in_sub($random(seed) & 3, pick_sub(busy_sub)), L2WayW'($random(seed) & 1),
                 random_line());
         if (model_find(push_set, push_way) < 0 && model_count() == RetireDepth) push = 1'b0;
-        if (fill && push && push_set == set && push_way == way) fill = 1'b0;
+        if (install && push && push_set == set && push_way == way) install = 1'b0;
       end
       step();
     end
     while (model_count() > 0) step();
     step();
     require(seen_max_count == RetireDepth, "a full buffer");
-    require(seen_merges > 100 && seen_pops > 100 && seen_fills > 10, "merges, pops and fills");
+    require(seen_merges > 100 && seen_pops > 100 && seen_installs > 10, "merges, pops and installs");
     require(seen_forward_pushed > 10 && seen_forward_buffered > 100, "forwards");
   endtask
 
@@ -440,7 +427,7 @@ module tb_rz_l2_retire;
     seen_forward_buffered = 0;
     seen_forward_pushed = 0;
     seen_forward_miss = 0;
-    seen_fills = 0;
+    seen_installs = 0;
     pop_slot = -1;
     for (int k = 0; k < RetireDepth; k++) begin
       model_valid[k] = 1'b0;

@@ -93,9 +93,16 @@ module rz_l2_bank
     else enable_q <= 1'b1;
   end
 
+  // Fill beats beside the pipeline
+  logic                          fill_query;
   logic       [     MshrIdW-1:0] fill_mshr;
-  logic       [   LineAddrW-1:0] fill_line;
-  logic       [      L2WayW-1:0] fill_way;
+  logic                          beat_valid;
+  logic       [     MshrIdW-1:0] beat_mshr;
+  logic                          beat_last;
+  logic                          beat_err;
+  logic       [       BeatW-1:0] beat_data;
+  logic                          install_read;
+  logic       [     MshrIdW-1:0] install_index;
 
   // Stage registers and views, declared ahead of their users
   logic                          d_valid;
@@ -117,9 +124,8 @@ module rz_l2_bank
   logic       [     L2SlotW-1:0] d_slot;
   logic       [      L2WayW-1:0] d_way;
   logic                          d_err;
-  logic                          d_fill_last;
-  logic                          d_fill_err;
-  logic       [       BeatW-1:0] d_fill_data;
+  logic                          d_install;
+  logic                          d_install_merge;
 
   logic                          m_valid;
   l2_req_t                       m_req;
@@ -166,6 +172,8 @@ module rz_l2_bank
   logic       [     L2SlotW-1:0] replay_slot;
   logic       [      L2WayW-1:0] replay_way;
   logic                          replay_err;
+  logic                          replay_install;
+  logic                          replay_merge;
   logic                          replay_ready;
   logic                          cam_hit;
   logic       [     MshrIdW-1:0] cam_index;
@@ -174,7 +182,6 @@ module rz_l2_bank
   logic                          alloc_ok;
   logic       [     MshrIdW-1:0] alloc_index;
   logic                          replay_free;
-  logic                          fill_failed;
   logic                          fill_merge;
   logic       [   LineBytes-1:0] fill_keep;
   logic                          rd_block;
@@ -252,6 +259,8 @@ module rz_l2_bank
       .replay_slot_i   (replay_slot),
       .replay_way_i    (replay_way),
       .replay_err_i    (replay_err),
+      .replay_install_i(replay_install),
+      .replay_merge_i  (replay_merge),
       .replay_ready_o  (replay_ready),
       .walk_valid_i    (walk_valid),
       .walk_src_i      (walk_src),
@@ -260,9 +269,15 @@ module rz_l2_bank
       .walk_ready_o    (walk_ready),
       .fill_valid_i    (mem_fill_valid_i),
       .fill_i          (mem_fill_i),
+      .fill_query_o    (fill_query),
       .fill_mshr_o     (fill_mshr),
-      .fill_set_i      (fill_line[BankBits+:L2SetW]),
-      .fill_way_i      (fill_way),
+      .beat_valid_o    (beat_valid),
+      .beat_mshr_o     (beat_mshr),
+      .beat_last_o     (beat_last),
+      .beat_err_o      (beat_err),
+      .beat_data_o     (beat_data),
+      .install_read_o  (install_read),
+      .install_index_o (install_index),
       .lookup_lines_i  (lookup_lines),
       .lookup_plru_i   (lookup_plru),
       .cam_hit_i       (cam_hit),
@@ -317,9 +332,8 @@ module rz_l2_bank
       .d_slot_o        (d_slot),
       .d_way_o         (d_way),
       .d_err_o         (d_err),
-      .d_fill_last_o   (d_fill_last),
-      .d_fill_err_o    (d_fill_err),
-      .d_fill_data_o   (d_fill_data)
+      .d_install_o     (d_install),
+      .d_merged_o      (d_install_merge)
   );
 
   // Rows in D, from the RAMs or from the access now in M
@@ -386,6 +400,8 @@ module rz_l2_bank
       .plru_i           (d_plru),
       .replay_way_i     (d_way),
       .replay_err_i     (d_err),
+      .install_i        (d_install),
+      .install_merge_i  (d_install_merge),
       .tag_row_i        (d_tag_row),
       .dirty_row_i      (d_dirty_row),
       .query_count_i    (query_count),
@@ -448,13 +464,6 @@ module rz_l2_bank
       .turn_o    (walk_turn),
       .locked_o  (walk_locked)
   );
-
-  // Fill beat in D
-  logic d_fill;
-  logic d_fill_install;
-
-  assign d_fill = d_valid && (d_src == L2_SRC_FILL);
-  assign d_fill_install = d_fill && d_fill_last && !fill_failed;
 
   // Keep mask of a merged line. Its dirty row is read in M and arrives in A,
   // where it is written to the MSHR.
@@ -579,17 +588,9 @@ module rz_l2_bank
   );
 
   // Line state
-  always_comb begin
-    update_valid = dec_state_write;
-    update_way   = dec_way;
-    update_line  = dec_line;
-    if (d_fill) begin
-      update_valid = d_fill_install;
-      update_way = d_way;
-      update_line.pending = 1'b1;
-      update_line.state = fill_merge ? L2_DIRTY : L2_CLEAN;
-    end
-  end
+  assign update_valid = dec_state_write;
+  assign update_way   = dec_way;
+  assign update_line  = dec_line;
 
   rz_l2_tags #(
       .TagBits(TagBits)
@@ -652,13 +653,10 @@ module rz_l2_bank
       .replay_done_slot_i (d_slot),
       .replay_free_o      (replay_free),
       .fill_query_index_i (fill_mshr),
-      .fill_query_line_o  (fill_line),
-      .fill_query_way_o   (fill_way),
-      .fill_i             (d_fill),
-      .fill_index_i       (d_mshr),
-      .fill_last_i        (d_fill_last),
-      .fill_err_i         (d_fill_err),
-      .fill_failed_o      (fill_failed),
+      .fill_i             (beat_valid),
+      .fill_index_i       (beat_mshr),
+      .fill_last_i        (beat_last),
+      .fill_err_i         (beat_err),
       .fill_merge_o       (fill_merge),
       .fill_keep_o        (fill_keep),
       .keep_write_i       (keep_a_valid_q),
@@ -670,6 +668,8 @@ module rz_l2_bank
       .replay_slot_o      (replay_slot),
       .replay_way_o       (replay_way),
       .replay_err_o       (replay_err),
+      .replay_install_o   (replay_install),
+      .replay_merge_o     (replay_merge),
       .replay_ready_i     (replay_ready),
       .rd_valid_o         (mem_rd_valid_o),
       .rd_ready_i         (mem_rd_ready_i),
@@ -686,19 +686,11 @@ module rz_l2_bank
 
   // Data array. Every access that may need its line reads it, whatever the
   // decision, so the read enable comes from registers and only the way waits
-  // for the tag compare.
+  // for the tag compare. An install writes the line instead of reading it.
   logic             data_read;
   logic [LineW-1:0] read_line;
 
-  assign data_read = d_valid && (d_src != L2_SRC_FILL) && d_uses_set && !d_cam_hit;
-
-  // Fill beat in T, as the tag stage registers it
-  logic fill_t_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fill_t_valid_q <= 1'b0;
-    else fill_t_valid_q <= enable_q && mem_fill_valid_i;
-  end
+  assign data_read = d_valid && d_uses_set && !d_cam_hit && !d_install;
 
   // Newest copy of the way in M, saved for a merge
   logic [LineW-1:0] m_line;
@@ -709,16 +701,20 @@ module rz_l2_bank
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .read_i            (data_read),
-      .fill_i            (d_fill && !d_fill_err),
-      .fill_half_i       (d_fill_last),
+      .install_i         (d_install),
       .set_i             (d_set),
-      .way_i             (d_fill ? d_way : dec_way),
-      .fill_data_i       (d_fill_data),
-      .fill_keep_i       (fill_keep),
+      .way_i             (dec_way),
+      .beat_i            (beat_valid && !beat_err),
+      .beat_half_i       (beat_last),
+      .beat_index_i      (beat_mshr),
+      .beat_data_i       (beat_data),
+      .beat_keep_i       (fill_keep),
+      .install_read_i    (install_read),
+      .install_index_i   (install_index),
       .save_i            (keep_m_valid_q),
       .save_index_i      (keep_m_index_q),
       .save_line_i       (m_line),
-      .fill_query_i      (fill_t_valid_q),
+      .fill_query_i      (fill_query),
       .fill_query_index_i(fill_mshr),
       .read_line_o       (read_line),
       .push_i            (w_valid),
@@ -734,7 +730,7 @@ module rz_l2_bank
   ) u_row_stage (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .load_i           (d_valid && !d_fill),
+      .load_i           (d_valid),
       .src_i            (d_src),
       .req_i            (d_req),
       .set_i            (d_set),
@@ -952,7 +948,7 @@ module rz_l2_bank
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{fill_line, t_req.lane, t_req.id, t_req.mask, t_req.data, det_park_slot};
+  assign unused_inputs = ^{t_req.lane, t_req.id, t_req.mask, t_req.data, det_park_slot};
 
 `ifndef SYNTHESIS
   localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
@@ -1040,7 +1036,7 @@ module rz_l2_bank
 
   lines_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      d_valid && !d_fill |-> d_lines == u_tags.lines_q[d_set] &&
+      d_valid |-> d_lines == u_tags.lines_q[d_set] &&
       d_plru == u_tags.plru_q[d_set]);
   cam_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1050,10 +1046,10 @@ module rz_l2_bank
   // Rows are only written by an access that has read them
   rows_read_before_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      d_valid && !d_fill |-> (!dec_tag_write || d_tags_valid) &&
+      d_valid |-> (!dec_tag_write || d_tags_valid) &&
       (!dec_dirty_write || d_dirty_valid));
   data_read_early_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_data_read |-> data_read);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_data_read |-> data_read || d_install);
 
   // A merged fill beat finds the partial line that its allocation saved
   logic [NumMshr-1:0] saved_known_q;
@@ -1072,15 +1068,51 @@ module rz_l2_bank
 
   saved_before_fill_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      d_fill && fill_merge |-> saved_read_known_q);
+      beat_valid && fill_merge |-> saved_read_known_q);
   saved_line_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       keep_m_valid_q |-> m_valid && (m_way == keep_m_way_q));
 
-  fill_not_forwarded_a :
+  install_not_forwarded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      d_fill |-> !(a_writer && (u_exec_stage.a_set_q == d_set) &&
+      d_install |-> !(a_writer && (u_exec_stage.a_set_q == d_set) &&
       (u_exec_stage.a_way_q == d_way)));
+
+  // A fill line is installed only once both its beats have landed since the
+  // allocation, and at most once per allocation
+  logic [NumMshr-1:0] fill_low_known_q;
+  logic [NumMshr-1:0] fill_high_known_q;
+  logic [NumMshr-1:0] installed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_low_known_q  <= '0;
+      fill_high_known_q <= '0;
+      installed_q       <= '0;
+    end else begin
+      if (beat_valid && !beat_err && !beat_last) fill_low_known_q[beat_mshr] <= 1'b1;
+      if (beat_valid && !beat_err && beat_last) fill_high_known_q[beat_mshr] <= 1'b1;
+      if (d_install) installed_q[d_mshr] <= 1'b1;
+      if (dec_alloc) begin
+        fill_low_known_q[alloc_index]  <= 1'b0;
+        fill_high_known_q[alloc_index] <= 1'b0;
+        installed_q[alloc_index]       <= 1'b0;
+      end
+    end
+  end
+
+  install_after_last_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_read |-> fill_low_known_q[install_index] && fill_high_known_q[install_index]);
+  one_install_per_mshr_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_install |-> !installed_q[d_mshr] && (d_slot == '0));
+  install_matches_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_install |-> $past(
+      install_read
+  ) && ($past(
+      install_index
+  ) == d_mshr));
 
   // No two live ways of a set hold one tag
   logic tags_unique;
@@ -1140,16 +1172,16 @@ module rz_l2_bank
   ) && ((cmd_grant & xrsp_credit_reserved_i) != '0));
   detector_in_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_detector.d_valid_q |-> d_valid && (d_src != L2_SRC_FILL) && (d_req.cu == u_detector.d_cu_q));
+      u_detector.d_valid_q |-> d_valid && (d_req.cu == u_detector.d_cu_q));
   park_only_performed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       d_valid && d_det.park && (d_src != L2_SRC_FINISH) |-> det_perform && u_detector.d_valid_q);
   replay_hits_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       d_valid && (d_src == L2_SRC_REPLAY) && !d_err |->
-      d_lines[d_way].pending && l2_state_full(
+      d_lines[d_way].pending && (d_install || l2_state_full(
       d_lines[d_way].state
-  ));
+  )));
 `endif
 
 endmodule

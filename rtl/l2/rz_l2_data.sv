@@ -1,8 +1,8 @@
 // L2 data array: four sub-banks picked by set[1:0], each two 256-bit halves
-// of one-port RAM without a write mask, and the write-retire buffer. D reads a
-// whole line or writes one fill beat. A fill that completes a partial line
-// gets its dirty bytes back from the copy its allocation saved by MSHR, so
-// every write to the array is a whole beat.
+// of one-port RAM without a write mask, and the write-retire buffer. Fill
+// beats are merged with the bytes their allocation saved and collect in a
+// fill line per MSHR, outside the pipeline. D reads a whole line, or writes
+// a whole fill line when the first target of its MSHR installs it.
 module rz_l2_data
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -15,12 +15,20 @@ module rz_l2_data
 
     // D stage access
     input logic              read_i,
-    input logic              fill_i,
-    input logic              fill_half_i,
+    input logic              install_i,
     input logic [L2SetW-1:0] set_i,
     input logic [L2WayW-1:0] way_i,
-    input logic [ BeatW-1:0] fill_data_i,
-    input logic [LineBytes-1:0] fill_keep_i,
+
+    // Fill beat, one cycle after its query
+    input logic                 beat_i,
+    input logic                 beat_half_i,
+    input logic [  MshrIdW-1:0] beat_index_i,
+    input logic [    BeatW-1:0] beat_data_i,
+    input logic [LineBytes-1:0] beat_keep_i,
+
+    // Fill line read, as the install leaves T
+    input logic               install_read_i,
+    input logic [MshrIdW-1:0] install_index_i,
 
     // Partial line read by a merging MSHR allocation, in M
     input logic               save_i,
@@ -60,7 +68,7 @@ module rz_l2_data
   // Bytes of the beat that a fill leaves alone
   logic [BeatBytes-1:0] fill_keep;
 
-  assign fill_keep = fill_half_i ? fill_keep_i[LineBytes-1:BeatBytes] : fill_keep_i[BeatBytes-1:0];
+  assign fill_keep = beat_half_i ? beat_keep_i[LineBytes-1:BeatBytes] : beat_keep_i[BeatBytes-1:0];
 
   // Saved partial lines. The line is written in M of the allocation and read
   // the cycle before each fill beat reaches D, which is always later because
@@ -82,16 +90,35 @@ module rz_l2_data
       .rdata_o(saved_line)
   );
 
-  assign saved_beat = fill_half_i ? saved_line[LineW-1:BeatW] : saved_line[BeatW-1:0];
+  assign saved_beat = beat_half_i ? saved_line[LineW-1:BeatW] : saved_line[BeatW-1:0];
 
   // Whole fill beat with the dirty bytes put back
   always_comb begin
     for (int unsigned b = 0; b < BeatBytes; b++) begin
-      fill_beat[b*8+:8] = fill_keep[b] ? saved_beat[b*8+:8] : fill_data_i[b*8+:8];
+      fill_beat[b*8+:8] = fill_keep[b] ? saved_beat[b*8+:8] : beat_data_i[b*8+:8];
     end
   end
 
-  assign access = read_i || fill_i;
+  // Fill lines, one half per RAM. The port sends one beat per cycle, so each
+  // half takes at most one write per cycle and a beat never waits.
+  logic [LineW-1:0] install_line;
+
+  for (genvar half = 0; half < 2; half++) begin : g_fill_line
+    rz_ram_1r1w #(
+        .Depth(NumMshr),
+        .Width(BeatW)
+    ) u_fill_ram (
+        .clk_i  (clk_i),
+        .we_i   (beat_i && (beat_half_i == 1'(half))),
+        .waddr_i(beat_index_i),
+        .wdata_i(fill_beat),
+        .re_i   (install_read_i),
+        .raddr_i(install_index_i),
+        .rdata_o(install_line[half*BeatW+:BeatW])
+    );
+  end
+
+  assign access = read_i || install_i;
   assign access_sub = set_i[L2SubW-1:0];
   assign pop_sub = pop_set[L2SubW-1:0];
 
@@ -101,12 +128,10 @@ module rz_l2_data
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .access_i      (access),
-      .fill_i        (fill_i),
-      .fill_half_i   (fill_half_i),
+      .install_i     (install_i),
       .set_i         (set_i),
       .way_i         (way_i),
-      .fill_data_i   (fill_data_i),
-      .fill_keep_i   (fill_keep),
+      .install_line_i(install_line),
       .forward_o     (forward),
       .forward_line_o(forward_line),
       .push_i        (push_i),
@@ -138,10 +163,10 @@ module rz_l2_data
 
       always_comb begin
         if (access_here) begin
-          req   = read_i || (fill_half_i == 1'(half));
-          we    = fill_i;
+          req   = 1'b1;
+          we    = install_i;
           addr  = {set_i[L2SetW-1:L2SubW], way_i};
-          wdata = fill_beat;
+          wdata = install_line[half*BeatW+:BeatW];
         end else begin
           req   = pop_here;
           we    = pop_here;
@@ -164,7 +189,8 @@ module rz_l2_data
     end
   end
 
-  // Read result with forwarding
+  // Read result with forwarding. An install answers its own target from
+  // the fill line, which it registers like a forwarded line.
   logic              forward_q;
   logic [ LineW-1:0] forward_line_q;
   logic [L2SubW-1:0] read_sub_q;
@@ -173,21 +199,24 @@ module rz_l2_data
     if (!rst_ni) begin
       forward_q  <= 1'b0;
       read_sub_q <= '0;
-    end else if (read_i) begin
-      forward_q  <= forward;
+    end else if (access) begin
+      forward_q  <= forward || install_i;
       read_sub_q <= access_sub;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_i && forward) forward_line_q <= forward_line;
+    if (install_i) forward_line_q <= install_line;
+    else if (read_i && forward) forward_line_q <= forward_line;
   end
 
   assign read_line_o = forward_q ? forward_line_q : {rdata[read_sub_q][1], rdata[read_sub_q][0]};
 
 `ifndef SYNTHESIS
-  read_or_fill_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_i && fill_i));
+  read_or_install_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_i && install_i));
+  install_read_before_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) install_i |-> $past(install_read_i));
   pop_avoids_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop && access |-> pop_sub != access_sub);
 `endif

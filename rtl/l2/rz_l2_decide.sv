@@ -27,6 +27,8 @@ module rz_l2_decide
     input logic [L2PlruW-1:0] plru_i,
     input logic [L2WayW-1:0] replay_way_i,
     input logic replay_err_i,
+    input logic install_i,
+    input logic install_merge_i,
 
     // Rows, MSHR and queue state
     input logic [L2Ways-1:0][TagBits-1:0] tag_row_i,
@@ -207,7 +209,12 @@ module rz_l2_decide
   logic      [LineBytes-1:0] base_mask;
   l2_state_e                 way_state;
 
-  assign way_state  = lines_i[dec_way].state;
+  // An installing replay finds the way as the fill leaves it
+  always_comb begin
+    way_state = lines_i[dec_way].state;
+    if (install_i) way_state = install_merge_i ? L2_DIRTY : L2_CLEAN;
+  end
+
   assign base_mask  = l2_state_dirty(way_state) ? dirty_row_i[dec_way] : '0;
 
   // Relaxed fences have nothing to wait for, even at system scope
@@ -417,6 +424,7 @@ module rz_l2_decide
   always_comb begin
     dec_new_mask = d_write_mask;
     dec_line = lines_i[dec_way];
+    dec_line.state = way_state;
     if (dec_alloc) begin
       dec_line.pending = 1'b1;
       if (!dec_merge) dec_line.state = L2_INVALID;

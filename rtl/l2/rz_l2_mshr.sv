@@ -1,8 +1,9 @@
 // Miss status holding registers of the L2 bank. Each of the 64 entries holds
 // a line, the way reserved for it, and an ordered list of four targets kept in
-// a target RAM at {entry, slot}. After the last fill beat the replay engine
-// feeds the targets back into the pipeline in order, and the last one to leave
-// the D stage frees the entry. Freed entries go round-robin to CUs that were
+// a target RAM at {entry, slot}. After the last fill beat the entry joins the
+// ready set, and the replay engine feeds its targets back into the pipeline in
+// order. Target 0 of a good fill carries the install of the line, and the last
+// target to leave the D stage frees the entry. Freed entries go round-robin to CUs that were
 // refused one before anyone else may take them, and a grant lasts until the
 // CU's next access reaches D, used or not. An entry that completes a partial
 // line keeps the line's dirty mask, so its fill skips those bytes.
@@ -52,15 +53,12 @@ module rz_l2_mshr
     input  logic    [  L2SlotW-1:0] replay_done_slot_i,
     output logic                    replay_free_o,
 
-    // Fill beats
+    // Fill beats, written into the fill line one cycle after the query
     input  logic [  MshrIdW-1:0] fill_query_index_i,
-    output logic [LineAddrW-1:0] fill_query_line_o,
-    output logic [   L2WayW-1:0] fill_query_way_o,
     input  logic                 fill_i,
     input  logic [  MshrIdW-1:0] fill_index_i,
     input  logic                 fill_last_i,
     input  logic                 fill_err_i,
-    output logic                 fill_failed_o,
     output logic                 fill_merge_o,
     output logic [LineBytes-1:0] fill_keep_o,
 
@@ -76,6 +74,8 @@ module rz_l2_mshr
     output logic    [L2SlotW-1:0] replay_slot_o,
     output logic    [ L2WayW-1:0] replay_way_o,
     output logic                  replay_err_o,
+    output logic                  replay_install_o,
+    output logic                  replay_merge_o,
     input  logic                  replay_ready_i,
 
     // Memory reads
@@ -90,7 +90,6 @@ module rz_l2_mshr
   localparam int unsigned FreeW = MshrIdW + 1;
   localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
   localparam int unsigned FifoCountW = $clog2(NumMshr + 1);
-  localparam int unsigned QueueCountW = $clog2(NumMshr);
 
   typedef logic [MshrIdW-1:0] mshr_index_t;
 
@@ -117,12 +116,9 @@ module rz_l2_mshr
     end
   end
 
-  assign lookup_hit_o = (lookup_match != '0);
+  assign lookup_hit_o  = (lookup_match != '0);
   assign query_count_o = count_q[query_index_i];
-  assign query_err_o = err_q[query_index_i];
-  assign fill_query_line_o = line_q[fill_query_index_i];
-  assign fill_query_way_o = way_q[fill_query_index_i];
-  assign fill_failed_o = err_q[fill_index_i] || fill_err_i;
+  assign query_err_o   = err_q[query_index_i];
 
   // Free entry and owed CUs
   logic [NumCu-1:0] owed_q;
@@ -188,80 +184,91 @@ module rz_l2_mshr
     end
   end
 
-  // Replay queue. Its head sits in a register of its own, so the pop decision
-  // starts at a flop and not behind the FIFO's read mux. The FIFO holds the
-  // entries queued behind the head.
-  logic                          ready_push;
-  mshr_index_t                   ready_push_index;
-  logic                          ready_pop;
-  logic                          ready_valid_q;
-  mshr_index_t                   ready_head_q;
-  logic                          ready_room;
-  logic                          head_more;
-  logic                          issue;
-  logic                          replay_valid_q;
-  mshr_index_t                   replay_index_q;
-  logic        [    L2SlotW-1:0] replay_slot_q;
-  logic        [    NumMshr-1:0] entry_more;
-  logic                          head_load;
-  logic                          queue_push;
-  logic                          queue_room;
-  logic                          queue_valid;
-  mshr_index_t                   queue_head;
-  logic        [QueueCountW-1:0] unused_queue_count;
+  // Ready set. A filled entry with targets to issue waits in ready_q until
+  // the pick register takes it, and the head issues the targets of one entry
+  // at a time. The pick is chosen a cycle ahead into a register, because the
+  // 64-way arbiter and the head's last-issue compare do not fit one cycle
+  // together. The pick only loads into an empty register, so the arbiter
+  // never waits on the head.
+  logic        [NumMshr-1:0] ready_q;
+  logic                      fill_push;
+  logic                      join_push;
+  logic                      pick_valid_q;
+  mshr_index_t               pick_q;
+  logic        [NumMshr-1:0] unused_pick_grant;
+  mshr_index_t               pick_index;
+  logic                      pick_any;
+  logic                      pick_load;
+  logic                      head_valid_q;
+  mshr_index_t               head_q;
+  logic                      head_more;
+  logic                      head_pop;
+  logic                      head_load;
+  logic                      issue;
+  logic                      replay_valid_q;
+  mshr_index_t               replay_index_q;
+  logic        [L2SlotW-1:0] replay_slot_q;
+  logic        [NumMshr-1:0] entry_more;
 
   always_comb begin
     for (int unsigned i = 0; i < NumMshr; i++) entry_more[i] = (next_q[i] != count_q[i]);
   end
 
-  assign head_more = ready_valid_q && entry_more[ready_head_q];
+  // The head pops in the cycle after its last issue. That leaves T one free
+  // slot after each entry, so walk visits and drain lines on the reserved
+  // lane are never locked out while many entries wait.
+  assign head_more = head_valid_q && entry_more[head_q];
   assign issue = head_more && (!replay_valid_q || replay_ready_i);
-  assign ready_pop = ready_valid_q && !head_more;
+  assign head_pop = head_valid_q && !head_more;
+  assign head_load = !head_valid_q || head_pop;
 
-  // The fill and a join both land in the D stage, so at most one push per
-  // cycle. A join into a filled entry re-queues it unless it is still queued,
-  // and the same cycle's pop counts as no longer queued.
-  always_comb begin
-    ready_push = 1'b0;
-    ready_push_index = fill_index_i;
-    if (fill_i && fill_last_i) begin
-      ready_push = 1'b1;
-    end else if (join_i && filled_q[join_index_i] &&
-                 (!queued_q[join_index_i] || (ready_pop && ready_head_q == join_index_i))) begin
-      ready_push = 1'b1;
-      ready_push_index = join_index_i;
-    end
-  end
+  // A last beat and a join into a filled entry can land in one cycle, always
+  // for different entries. A join re-queues a filled entry unless it is
+  // still queued, and an entry popping from the head counts as no longer
+  // queued.
+  assign fill_push = fill_i && fill_last_i;
+  assign join_push = join_i && filled_q[join_index_i] &&
+      (!queued_q[join_index_i] || (head_pop && (head_q == join_index_i)));
 
-  // A push into an empty queue goes straight to the head
-  assign head_load  = !ready_valid_q || ready_pop;
-  assign queue_push = ready_push && !(head_load && !queue_valid);
-  assign ready_room = !queue_push || queue_room;
+  rz_rr_arb #(
+      .N(NumMshr)
+  ) u_ready_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ready_q),
+      .advance_i    (pick_load),
+      .grant_o      (unused_pick_grant),
+      .grant_idx_o  (pick_index),
+      .grant_valid_o(pick_any)
+  );
+
+  assign pick_load = pick_any && !pick_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_valid_q <= 1'b0;
-      ready_head_q  <= '0;
-    end else if (head_load) begin
-      ready_valid_q <= queue_valid || ready_push;
-      ready_head_q  <= queue_valid ? queue_head : ready_push_index;
+      ready_q      <= '0;
+      pick_valid_q <= 1'b0;
+      pick_q       <= '0;
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+    end else begin
+      if (fill_push) ready_q[fill_index_i] <= 1'b1;
+      if (join_push) ready_q[join_index_i] <= 1'b1;
+      if (pick_load) ready_q[pick_index] <= 1'b0;
+
+      if (pick_load) begin
+        pick_valid_q <= 1'b1;
+        pick_q       <= pick_index;
+      end else if (head_load) begin
+        pick_valid_q <= 1'b0;
+      end
+
+      if (head_load) begin
+        head_valid_q <= pick_valid_q;
+        head_q       <= pick_q;
+      end
     end
   end
-
-  rz_fifo #(
-      .data_t(mshr_index_t),
-      .Depth (NumMshr - 1)
-  ) u_ready_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(queue_push),
-      .push_ready_o(queue_room),
-      .push_data_i (ready_push_index),
-      .pop_valid_o (queue_valid),
-      .pop_ready_i (head_load),
-      .pop_data_o  (queue_head),
-      .count_o     (unused_queue_count)
-  );
 
   // Target RAM. A request that may allocate writes slot 0 of the free entry
   // it would get, and a request with a CAM hit writes the next slot of that
@@ -287,7 +294,7 @@ module rz_l2_mshr
       .waddr_i(target_waddr),
       .wdata_i(target_i),
       .re_i   (issue),
-      .raddr_i({ready_head_q, next_q[ready_head_q][L2SlotW-1:0]}),
+      .raddr_i({head_q, next_q[head_q][L2SlotW-1:0]}),
       .rdata_o(target_rdata)
   );
 
@@ -298,8 +305,8 @@ module rz_l2_mshr
       replay_slot_q  <= '0;
     end else if (issue) begin
       replay_valid_q <= 1'b1;
-      replay_index_q <= ready_head_q;
-      replay_slot_q  <= next_q[ready_head_q][L2SlotW-1:0];
+      replay_index_q <= head_q;
+      replay_slot_q  <= next_q[head_q][L2SlotW-1:0];
     end else if (replay_ready_i) begin
       replay_valid_q <= 1'b0;
     end
@@ -311,6 +318,11 @@ module rz_l2_mshr
   assign replay_slot_o = replay_slot_q;
   assign replay_way_o = way_q[replay_index_q];
   assign replay_err_o = err_q[replay_index_q];
+
+  // Target 0 of a good fill installs the line. Every beat has landed by the
+  // time the entry is ready, so err_q is final here.
+  assign replay_install_o = (replay_slot_q == '0) && !err_q[replay_index_q];
+  assign replay_merge_o = merge_q[replay_index_q];
 
   // Keep masks of merged lines. The mask is written two cycles after the
   // allocation and read in the cycle before each fill beat reaches D, which
@@ -377,9 +389,10 @@ module rz_l2_mshr
       if (alloc_i && !replay_free_o) free_count_q <= free_count_q - 1'b1;
       else if (replay_free_o && !alloc_i) free_count_q <= free_count_q + 1'b1;
 
-      if (issue) next_q[ready_head_q] <= next_q[ready_head_q] + 1'b1;
-      if (ready_pop) queued_q[ready_head_q] <= 1'b0;
-      if (ready_push) queued_q[ready_push_index] <= 1'b1;
+      if (issue) next_q[head_q] <= next_q[head_q] + 1'b1;
+      if (head_pop) queued_q[head_q] <= 1'b0;
+      if (fill_push) queued_q[fill_index_i] <= 1'b1;
+      if (join_push) queued_q[join_index_i] <= 1'b1;
 
       if (join_i) count_q[join_index_i] <= count_q[join_index_i] + 1'b1;
 
@@ -429,7 +442,7 @@ module rz_l2_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni) join_i |-> target_write && target_join_i);
   one_command_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {alloc_i, join_i, replay_done_i, fill_i}
+      {alloc_i, join_i, replay_done_i}
   ));
   fill_valid_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -439,15 +452,28 @@ module rz_l2_mshr
       replay_done_i |-> valid_q[replay_done_index_i] && filled_q[replay_done_index_i]);
   free_not_queued_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      replay_free_o |-> !queued_q[replay_done_index_i] && !ready_push);
+      replay_free_o |-> !queued_q[replay_done_index_i] &&
+      !(join_push && (join_index_i == replay_done_index_i)));
   free_count_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_count_q) == NumMshr - $countones(
       valid_q
   ));
-  ready_fifo_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_push |-> ready_room);
-  queue_behind_head_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid |-> ready_valid_q);
+  push_not_queued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_push |-> !queued_q[fill_index_i] && !ready_q[fill_index_i]);
+  pushes_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_push && join_push |-> fill_index_i != join_index_i);
+  pick_only_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_load |-> ready_q[pick_index] && valid_q[pick_index] && filled_q[pick_index] &&
+      entry_more[pick_index]);
+  queued_in_one_place_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!pick_valid_q || !ready_q[pick_q]) && (!head_valid_q || !ready_q[head_q]) &&
+      (!pick_valid_q || !head_valid_q || (pick_q != head_q)));
+  ready_is_queued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q & ~queued_q) == '0);
   rd_fifo_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> rd_room);
   grant_backed_a :
@@ -467,6 +493,22 @@ module rz_l2_mshr
       rd_valid_o && !rd_ready_i && !rd_block_i |=> rd_fifo_valid && $stable(
       rd_head
   ));
+
+  // One install per allocation
+  logic [NumMshr-1:0] installed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      installed_q <= '0;
+    end else begin
+      if (issue && (next_q[head_q] == '0)) installed_q[head_q] <= 1'b1;
+      if (alloc_i) installed_q[alloc_index_o] <= 1'b0;
+    end
+  end
+
+  one_install_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && (next_q[head_q] == '0) |-> !installed_q[head_q]);
 
   // A fill beat of a merged line finds its keep mask written
   logic [NumMshr-1:0] keep_known_q;

@@ -42,7 +42,6 @@ package rz_l2_pkg;
   typedef enum logic [2:0] {
     L2_SRC_XREQ   = 3'd0,
     L2_SRC_REPLAY = 3'd1,
-    L2_SRC_FILL   = 3'd2,
     L2_SRC_WALK   = 3'd3,
     L2_SRC_FINISH = 3'd4
   } l2_src_e;

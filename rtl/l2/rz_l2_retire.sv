@@ -1,27 +1,24 @@
 // Write-retire buffer of the L2 data array. Merged lines from the W stage wait
 // here, one entry per line, and leave through any sub-bank that the D stage
-// leaves idle. A fill beat into a buffered line updates the entry, and an
-// access to a line that is buffered, or pushed in the same cycle, is forwarded
-// from here.
+// leaves idle. An install into a buffered way replaces the entry with the
+// fill line, and an access to a line that is buffered, or pushed in the same
+// cycle, is forwarded from here.
 module rz_l2_retire
   import rz_pkg::*;
   import rz_l2_pkg::*;
 #(
     parameter int unsigned RetireDepth = 8,
-    localparam int unsigned CountW = $clog2(RetireDepth + 1),
-    localparam int unsigned BeatBytes = BeatW / 8
+    localparam int unsigned CountW = $clog2(RetireDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // D stage access
-    input logic                 access_i,
-    input logic                 fill_i,
-    input logic                 fill_half_i,
-    input logic [   L2SetW-1:0] set_i,
-    input logic [   L2WayW-1:0] way_i,
-    input logic [    BeatW-1:0] fill_data_i,
-    input logic [BeatBytes-1:0] fill_keep_i,
+    input logic              access_i,
+    input logic              install_i,
+    input logic [L2SetW-1:0] set_i,
+    input logic [L2WayW-1:0] way_i,
+    input logic [ LineW-1:0] install_line_i,
 
     // Line for the access
     output logic             forward_o,
@@ -117,12 +114,8 @@ module rz_l2_retire
     for (int unsigned i = 0; i < RetireDepth; i++) begin
       if (push_i && push_match[i]) begin
         entry_line_q[i] <= push_line_i;
-      end else if (fill_i && access_match[i]) begin
-        for (int unsigned b = 0; b < BeatBytes; b++) begin
-          if (!fill_keep_i[b]) begin
-            entry_line_q[i][(BeatBytes*32'(fill_half_i)+b)*8+:8] <= fill_data_i[b*8+:8];
-          end
-        end
+      end else if (install_i && access_match[i]) begin
+        entry_line_q[i] <= install_line_i;
       end
     end
     if (push_i && (push_match == '0)) begin
@@ -162,13 +155,31 @@ module rz_l2_retire
   assign forward_line_o = forward_line;
 
 `ifndef SYNTHESIS
+  logic [IndexW-1:0] access_index;
+
+  always_comb begin
+    access_index = '0;
+    for (int unsigned i = 0; i < RetireDepth; i++) begin
+      if (access_match[i]) access_index = IndexW'(i);
+    end
+  end
+
   push_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_i && (push_match == '0) |-> push_free_found);
   one_entry_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(access_match));
-  fill_not_pushed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_i && push_hits_access));
+  install_not_pushed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(install_i && push_hits_access));
+  install_replaces_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_i && (access_match != '0) |=> entry_valid_q[$past(
+      access_index
+  )] && (entry_line_q[$past(
+      access_index
+  )] == $past(
+      install_line_i
+  )));
   pop_avoids_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pop && access_i |-> pop_set_o[L2SubW-1:0] != access_sub);

@@ -1,10 +1,10 @@
-// Tag stage of the L2 bank and the D-stage register it loads. It picks a
-// fill beat, then an MSHR replay, then a walk-engine access, then the offered
-// crossbar flit, decodes the
-// access and decides whether it reads the tag and dirty rows, takes them from
+// Tag stage of the L2 bank and the D-stage register it loads. It picks an
+// MSHR replay, then a walk-engine access, then the offered crossbar flit,
+// decodes the access and decides whether it reads the tag and dirty rows, takes them from
 // the access ahead of it, waits, or goes on marked for retry. Line state, PLRU
 // and the MSHR match are copied into D with the D-stage access's own update
-// applied, so they are current when the next access is decided.
+// applied, so they are current when the next access is decided. Fill beats
+// pass beside the pipeline in two registers on their way to the fill line.
 module rz_l2_tag_stage
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -37,6 +37,8 @@ module rz_l2_tag_stage
     input  logic    [L2SlotW-1:0] replay_slot_i,
     input  logic    [ L2WayW-1:0] replay_way_i,
     input  logic                  replay_err_i,
+    input  logic                  replay_install_i,
+    input  logic                  replay_merge_i,
     output logic                  replay_ready_o,
 
     // Walk engine
@@ -49,9 +51,13 @@ module rz_l2_tag_stage
     // Fill beats
     input  logic                    fill_valid_i,
     input  mem_fill_t               fill_i,
+    output logic                    fill_query_o,
     output logic      [MshrIdW-1:0] fill_mshr_o,
-    input  logic      [ L2SetW-1:0] fill_set_i,
-    input  logic      [ L2WayW-1:0] fill_way_i,
+    output logic                    beat_valid_o,
+    output logic      [MshrIdW-1:0] beat_mshr_o,
+    output logic                    beat_last_o,
+    output logic                    beat_err_o,
+    output logic      [  BeatW-1:0] beat_data_o,
 
     // Lookups, and what the D-stage access changes this cycle
     input l2_line_t [ L2Ways-1:0] lookup_lines_i,
@@ -92,6 +98,10 @@ module rz_l2_tag_stage
     output logic    det_advance_o,
     output l2_req_t t_req_o,
 
+    // Fill line read of an install leaving T
+    output logic               install_read_o,
+    output logic [MshrIdW-1:0] install_index_o,
+
     // Lookups in T
     output logic [LineAddrW-1:0] t_line_o,
     output logic [   L2SetW-1:0] t_set_o,
@@ -118,19 +128,24 @@ module rz_l2_tag_stage
     output logic     [L2SlotW-1:0] d_slot_o,
     output logic     [ L2WayW-1:0] d_way_o,
     output logic                   d_err_o,
-    output logic                   d_fill_last_o,
-    output logic                   d_fill_err_o,
-    output logic     [  BeatW-1:0] d_fill_data_o
+    output logic                   d_install_o,
+    output logic                   d_merged_o
 );
 
   localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
 
-  // Fill beats are registered once and then take the D slot.
+  // Fill beats. The first register queries the MSHR and the saved line, and
+  // the second writes the merged beat into the fill line.
   logic               fill_valid_q;
   logic [MshrIdW-1:0] fill_mshr_q;
   logic               fill_last_q;
   logic               fill_err_q;
   logic [  BeatW-1:0] fill_data_q;
+  logic               beat_valid_q;
+  logic [MshrIdW-1:0] beat_mshr_q;
+  logic               beat_last_q;
+  logic               beat_err_q;
+  logic [  BeatW-1:0] beat_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,18 +153,34 @@ module rz_l2_tag_stage
       fill_mshr_q  <= '0;
       fill_last_q  <= 1'b0;
       fill_err_q   <= 1'b0;
+      beat_valid_q <= 1'b0;
+      beat_mshr_q  <= '0;
+      beat_last_q  <= 1'b0;
+      beat_err_q   <= 1'b0;
     end else begin
       fill_valid_q <= enable_i && fill_valid_i;
       fill_mshr_q  <= fill_i.mshr;
       fill_last_q  <= fill_i.last;
       fill_err_q   <= fill_i.err;
+      beat_valid_q <= fill_valid_q;
+      beat_mshr_q  <= fill_mshr_q;
+      beat_last_q  <= fill_last_q;
+      beat_err_q   <= fill_err_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     fill_data_q <= fill_i.data;
+    if (fill_valid_q) beat_data_q <= fill_data_q;
   end
-  assign fill_mshr_o = fill_mshr_q;
+
+  assign fill_query_o = fill_valid_q;
+  assign fill_mshr_o  = fill_mshr_q;
+  assign beat_valid_o = beat_valid_q;
+  assign beat_mshr_o  = beat_mshr_q;
+  assign beat_last_o  = beat_last_q;
+  assign beat_err_o   = beat_err_q;
+  assign beat_data_o  = beat_data_q;
 
   // D stage register, declared ahead of the hazard logic that reads it
   logic                   d_valid_q;
@@ -173,9 +204,8 @@ module rz_l2_tag_stage
   logic     [L2SlotW-1:0] d_slot_q;
   logic     [ L2WayW-1:0] d_way_q;
   logic                   d_err_q;
-  logic                   d_fill_last_q;
-  logic                   d_fill_err_q;
-  logic     [  BeatW-1:0] d_fill_data_q;
+  logic                   d_install_q;
+  logic                   d_install_merge_q;
 
   // Tag stage register
   logic                   t_valid_q;
@@ -185,6 +215,8 @@ module rz_l2_tag_stage
   logic     [L2SlotW-1:0] t_slot_q;
   logic     [ L2WayW-1:0] t_way_q;
   logic                   t_err_q;
+  logic                   t_install_q;
+  logic                   t_install_merge_q;
   logic                   t_advance;
   logic                   t_free_next;
   l2_req_t                xreq_req;
@@ -215,18 +247,22 @@ module rz_l2_tag_stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t_valid_q <= 1'b0;
-      t_src_q   <= L2_SRC_XREQ;
-      t_mshr_q  <= '0;
-      t_slot_q  <= '0;
-      t_way_q   <= '0;
-      t_err_q   <= 1'b0;
+      t_src_q <= L2_SRC_XREQ;
+      t_mshr_q <= '0;
+      t_slot_q <= '0;
+      t_way_q <= '0;
+      t_err_q <= 1'b0;
+      t_install_q <= 1'b0;
+      t_install_merge_q <= 1'b0;
     end else if (t_free_next) begin
       t_valid_q <= replay_valid_i || walk_valid_i || accept_o;
-      t_src_q   <= replay_valid_i ? L2_SRC_REPLAY : (walk_valid_i ? walk_src_i : L2_SRC_XREQ);
-      t_mshr_q  <= replay_index_i;
-      t_slot_q  <= replay_slot_i;
-      t_way_q   <= replay_valid_i ? replay_way_i : walk_way_i;
-      t_err_q   <= replay_valid_i && replay_err_i;
+      t_src_q <= replay_valid_i ? L2_SRC_REPLAY : (walk_valid_i ? walk_src_i : L2_SRC_XREQ);
+      t_mshr_q <= replay_index_i;
+      t_slot_q <= replay_slot_i;
+      t_way_q <= replay_valid_i ? replay_way_i : walk_way_i;
+      t_err_q <= replay_valid_i && replay_err_i;
+      t_install_q <= replay_valid_i && replay_install_i;
+      t_install_merge_q <= replay_merge_i;
     end
   end
 
@@ -325,7 +361,7 @@ module rz_l2_tag_stage
   assign hazard_retire = t_writer && ((32'(retire_count_i) + 32'(writers_inflight)) >= RetireDepth);
 
   assign t_retry = (t_src_q == L2_SRC_XREQ) && (pool_short || cu_short);
-  assign t_hold = fill_valid_q || ((t_src_q != L2_SRC_XREQ) && (pool_short || cu_short)) ||
+  assign t_hold = ((t_src_q != L2_SRC_XREQ) && (pool_short || cu_short)) ||
       (!t_retry && (hazard_tag_port || hazard_dirty_port || hazard_read || hazard_retire));
   assign t_advance = t_valid_q && !t_hold;
 
@@ -350,74 +386,63 @@ module rz_l2_tag_stage
   // D stage register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q        <= 1'b0;
-      d_src_q          <= L2_SRC_XREQ;
-      d_retry_q        <= 1'b0;
-      d_set_q          <= '0;
-      d_uses_set_q     <= 1'b0;
-      d_writer_q       <= 1'b0;
-      d_may_rsp_q      <= 1'b0;
-      d_tags_valid_q   <= 1'b0;
-      d_dirty_valid_q  <= 1'b0;
-      d_tags_bypass_q  <= 1'b0;
-      d_dirty_bypass_q <= 1'b0;
-      d_legal_q        <= 1'b0;
-      d_cam_hit_q      <= 1'b0;
-      d_cam_index_q    <= '0;
-      d_lines_q        <= '0;
-      d_plru_q         <= '0;
-      d_mshr_q         <= '0;
-      d_slot_q         <= '0;
-      d_way_q          <= '0;
-      d_err_q          <= 1'b0;
-      d_fill_last_q    <= 1'b0;
-      d_fill_err_q     <= 1'b0;
-    end else if (fill_valid_q) begin
-      d_valid_q        <= 1'b1;
-      d_src_q          <= L2_SRC_FILL;
-      d_retry_q        <= 1'b0;
-      d_set_q          <= fill_set_i;
-      d_uses_set_q     <= 1'b1;
-      d_writer_q       <= 1'b0;
-      d_may_rsp_q      <= 1'b0;
-      d_tags_valid_q   <= 1'b0;
-      d_dirty_valid_q  <= 1'b0;
-      d_tags_bypass_q  <= 1'b0;
-      d_dirty_bypass_q <= 1'b0;
-      d_mshr_q         <= fill_mshr_q;
-      d_way_q          <= fill_way_i;
-      d_fill_last_q    <= fill_last_q;
-      d_fill_err_q     <= fill_err_q;
+      d_valid_q         <= 1'b0;
+      d_src_q           <= L2_SRC_XREQ;
+      d_retry_q         <= 1'b0;
+      d_set_q           <= '0;
+      d_uses_set_q      <= 1'b0;
+      d_writer_q        <= 1'b0;
+      d_may_rsp_q       <= 1'b0;
+      d_tags_valid_q    <= 1'b0;
+      d_dirty_valid_q   <= 1'b0;
+      d_tags_bypass_q   <= 1'b0;
+      d_dirty_bypass_q  <= 1'b0;
+      d_legal_q         <= 1'b0;
+      d_cam_hit_q       <= 1'b0;
+      d_cam_index_q     <= '0;
+      d_lines_q         <= '0;
+      d_plru_q          <= '0;
+      d_mshr_q          <= '0;
+      d_slot_q          <= '0;
+      d_way_q           <= '0;
+      d_err_q           <= 1'b0;
+      d_install_q       <= 1'b0;
+      d_install_merge_q <= 1'b0;
     end else begin
-      d_valid_q        <= t_advance;
-      d_src_q          <= t_src_q;
-      d_retry_q        <= t_retry;
-      d_set_q          <= t_set;
-      d_uses_set_q     <= t_uses_set && !t_retry;
-      d_writer_q       <= t_writer && !t_retry;
-      d_may_rsp_q      <= t_may_rsp && !t_retry;
-      d_tags_valid_q   <= t_uses_set && !t_retry;
-      d_dirty_valid_q  <= t_uses_set && !t_retry && (t_needs_dirty || dirty_bypass);
-      d_tags_bypass_q  <= tags_bypass;
+      d_valid_q <= t_advance;
+      d_src_q <= t_src_q;
+      d_retry_q <= t_retry;
+      d_set_q <= t_set;
+      d_uses_set_q <= t_uses_set && !t_retry;
+      d_writer_q <= t_writer && !t_retry;
+      d_may_rsp_q <= t_may_rsp && !t_retry;
+      d_tags_valid_q <= t_uses_set && !t_retry;
+      d_dirty_valid_q <= t_uses_set && !t_retry && (t_needs_dirty || dirty_bypass);
+      d_tags_bypass_q <= tags_bypass;
       d_dirty_bypass_q <= dirty_bypass;
-      d_legal_q        <= t_legal;
-      d_cam_hit_q      <= (t_src_q == L2_SRC_XREQ) && ((cam_hit_i && !cam_freed) || cam_alloc_here);
-      d_cam_index_q    <= cam_alloc_here ? alloc_index_i : cam_index_i;
-      d_lines_q        <= t_lines;
-      d_plru_q         <= t_plru;
-      d_mshr_q         <= t_mshr_q;
-      d_slot_q         <= t_slot_q;
-      d_way_q          <= t_way_q;
-      d_err_q          <= t_err_q;
+      d_legal_q <= t_legal;
+      d_cam_hit_q <= (t_src_q == L2_SRC_XREQ) && ((cam_hit_i && !cam_freed) || cam_alloc_here);
+      d_cam_index_q <= cam_alloc_here ? alloc_index_i : cam_index_i;
+      d_lines_q <= t_lines;
+      d_plru_q <= t_plru;
+      d_mshr_q <= t_mshr_q;
+      d_slot_q <= t_slot_q;
+      d_way_q <= t_way_q;
+      d_err_q <= t_err_q;
+      d_install_q <= t_advance && t_install_q;
+      d_install_merge_q <= t_install_merge_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fill_valid_q) d_fill_data_q <= fill_data_q;
-    else if (t_advance) d_req_q <= t_req_q;
+    if (t_advance) d_req_q <= t_req_q;
   end
 
-  // Fills and walk visits never reach the detector. A walk finish does when
+  // The fill line is read once, as the install leaves T
+  assign install_read_o = t_advance && t_install_q;
+  assign install_index_o = t_mshr_q;
+
+  // Walk visits never reach the detector. A walk finish does when
   // it answers a system-scope fence, which waits for drains after its walk.
   assign det_advance_o = t_advance && ((t_src_q == L2_SRC_XREQ) || (t_src_q == L2_SRC_REPLAY) ||
       ((t_src_q == L2_SRC_FINISH) && (t_req_q.kind == RZ_XREQ_FENCE)));
@@ -449,9 +474,8 @@ module rz_l2_tag_stage
   assign d_slot_o = d_slot_q;
   assign d_way_o = d_way_q;
   assign d_err_o = d_err_q;
-  assign d_fill_last_o = d_fill_last_q;
-  assign d_fill_err_o = d_fill_err_q;
-  assign d_fill_data_o = d_fill_data_q;
+  assign d_install_o = d_install_q;
+  assign d_merged_o = d_install_merge_q;
 
 `ifndef SYNTHESIS
   replay_first_a :
@@ -467,8 +491,9 @@ module rz_l2_tag_stage
   advance_has_rows_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t_advance && t_uses_set && !t_retry |-> tags_bypass || lookup_tags_o);
-  fill_takes_d_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_q |-> !t_advance);
+  install_is_first_replay_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t_valid_q && t_install_q |-> (t_src_q == L2_SRC_REPLAY) && (t_slot_q == '0) && !t_err_q);
   advance_has_dirty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t_advance && t_needs_dirty && !t_retry |-> dirty_bypass || lookup_dirty_o);
