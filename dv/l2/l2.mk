@@ -11,7 +11,7 @@ L2_SEED ?= 1
 L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full mshr_idle mshr_owed atomic_rate latency throughput random \
   random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race walk_starve sys_starve \
   merge_read merge_join merge_error merge_retire merge_many walk_maint plru_reuse walk_way_reuse retire_forward \
-  miss_stream
+  miss_stream fill_reset install_room beat_join drain_wait install_atomic
 # Lint builds, CUs x banks. The bank index is a port of the lint wrapper.
 L2_LINT_BUILDS := 16x8 4x2 2x1
 

@@ -930,8 +930,8 @@ module tb_rz_l2_bank;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.dec_merge) merges++;
-      if (dut.d_fill_install && dut.fill_merge) merge_fills++;
-      if (dut.u_data.fill_i && (dut.u_data.u_retire.access_match != '0)) retire_fills++;
+      if (dut.d_install && dut.d_install_merge) merge_fills++;
+      if (dut.u_data.install_i && (dut.u_data.u_retire.access_match != '0)) retire_fills++;
     end
   end
 
@@ -945,13 +945,13 @@ module tb_rz_l2_bank;
   always @(posedge clk) begin
     if (rst_n) begin
       if (merges - merge_fills > merge_peak) merge_peak = merges - merge_fills;
-      if (dut.d_fill) begin
-        if (dut.fill_merge && dut.d_fill_last &&
-            !(last_fill_first && (last_fill_mshr == dut.d_mshr))) begin
+      if (dut.beat_valid) begin
+        if (dut.fill_merge && dut.beat_last &&
+            !(last_fill_first && (last_fill_mshr == dut.beat_mshr))) begin
           merge_interleaved++;
         end
-        last_fill_mshr  = dut.d_mshr;
-        last_fill_first = !dut.d_fill_last;
+        last_fill_mshr  = dut.beat_mshr;
+        last_fill_first = !dut.beat_last;
       end
     end
   end
@@ -1510,7 +1510,17 @@ module tb_rz_l2_bank;
     random_traffic(60, 24, 6, 1'b0);
     repeat (700) @(posedge clk);
     reset_bank(3);
-    // Dirty data in the bank is lost, and outstanding reads die with it
+    forget_bank();
+    // First cycle out of reset
+    read(0, make_line(3, 3));
+    random_traffic(60, 24, 6, 1'b0);
+    run_until_idle("reset", 1000000);
+    read_back("reset");
+  endtask
+
+  // Dirty data in the bank is lost in a reset, and outstanding reads die
+  // with it
+  task automatic forget_bank();
     for (int unsigned q = 0; q < Queues; q++) begin
       pending[q].delete();
       in_pipe[q] = 1'b0;
@@ -1533,11 +1543,6 @@ module tb_rz_l2_bank;
     stale_cus.delete();
     gold.delete();
     foreach (mem[line]) gold[line] = mem[line];
-    // First cycle out of reset
-    read(0, make_line(3, 3));
-    random_traffic(60, 24, 6, 1'b0);
-    run_until_idle("reset", 1000000);
-    read_back("reset");
   endtask
 
   // Wait for one response, with a watchdog
@@ -2546,10 +2551,209 @@ module tb_rz_l2_bank;
     read_back("retire_forward");
   endtask
 
+  // A reset between the two beats of a fill. The first beat is in the fill
+  // line of MSHR 0 when the reset comes, and memory changes the line behind
+  // the bank. In the first cycle out of reset CU 0 reads the same line, which
+  // takes MSHR 0 again, so a stale first half would be answered.
+  task automatic test_fill_reset();
+    line_t           line;
+    line_t           other;
+    int unsigned     first_beats;
+    longint unsigned start;
+    line = make_line(31, 9);
+    other = make_line(32, 9);
+    lat_min = 20;
+    lat_max = 20;
+    read(0, line);
+    start = cycle;
+    while (!(fill_valid && !fill.last && fill.mshr == '0)) begin
+      @(posedge clk);
+      if (cycle - start > 2000) begin
+        fail("fill_reset: no first beat");
+        return;
+      end
+    end
+    hold_fills = 1'b1;
+    first_beats = 0;
+    repeat (3) begin
+      @(posedge clk);
+      if (dut.beat_valid && !dut.beat_last && (dut.beat_mshr == '0)) first_beats++;
+    end
+    if (dut.u_mshr.filled_q[0]) fail("fill_reset: the last beat landed before the reset");
+    reset_bank(2);
+    forget_bank();
+    hold_fills = 1'b0;
+    external_write(line, 0, 64'h5a5a_0000_1111_2222);
+    external_write(line, 40, 64'h0123_4567_89ab_cdef);
+    gold[line] = mem[line];
+    read(0, line);
+    read(2, line);
+    run_until_idle("fill_reset");
+    read(1, other);
+    run_until_idle("fill_reset other line");
+    read_back("fill_reset");
+    if (first_beats != 1) fail($sformatf("fill_reset: %0d first beats before the reset", first_beats));
+  endtask
+
+  // Read misses with few response credits, so installs wait in T for room in
+  // the response queue. The checker sees every response exactly once.
+  longint unsigned install_held = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_tag_stage.t_valid_q && dut.u_tag_stage.t_install_q &&
+        !dut.u_tag_stage.t_advance) begin
+      install_held++;
+    end
+  end
+
+  task automatic test_install_room();
+    credit_pct = 10;
+    lat_min = 4;
+    lat_max = 60;
+    for (int unsigned n = 0; n < 24; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        read(cu, make_line(3000 + n * NumCu + cu, (n * 7 + cu) % 64));
+        if (n % 3 == 0) read((cu + 1) % NumCu, make_line(3000 + n * NumCu + cu, (n * 7 + cu) % 64));
+      end
+    end
+    run_until_idle("install_room");
+    $display("INFO install_room: installs held in T for %0d cycles", install_held);
+    if (install_held == 0) fail("install_room: no install waited for response room");
+    credit_pct = 100;
+    read_back("install_room");
+  endtask
+
+  // A last fill beat and a join into another, filled MSHR in one cycle. Each
+  // line is read or written by four CUs in a row, so joins keep landing on
+  // MSHRs whose targets are still replaying while other fills arrive.
+  longint unsigned beat_join_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_mshr.fill_push && dut.u_mshr.join_push) beat_join_cycles++;
+  end
+
+  task automatic test_beat_join();
+    line_t line;
+    credit_pct = 40;
+    lat_min = 10;
+    lat_max = 80;
+    for (int unsigned n = 0; n < 400; n++) begin
+      line = make_line(4000 + n / 4, (n / 4) % 64);
+      if (n % 4 == 3 && $urandom_range(1)) begin
+        write(n % NumCu, line, random_mask(), random_data());
+      end else if (n % 4 == 2 && $urandom_range(3) == 0) begin
+        atomic(n % NumCu, line, 8 * $urandom_range(7), RZ_AMO_ADD, 1'b1, 64'd3);
+      end else begin
+        read(n % NumCu, line);
+      end
+    end
+    run_until_idle("beat_join");
+    $display("INFO beat_join: %0d cycles with a last beat and a join to a filled MSHR",
+             beat_join_cycles);
+    if (beat_join_cycles == 0) fail("beat_join: no last beat met a join in one cycle");
+    credit_pct = 100;
+    read_back("beat_join");
+  endtask
+
+  // A drain line on the reserved lane while 64 MSHRs with four targets each
+  // replay back to back. The head leaves T free for one cycle after each
+  // MSHR, so the drain waits at most for the four replays of one MSHR, that
+  // free cycle and the cycle in which it is offered.
+  localparam int unsigned DrainWaitBound = L2Targets + 2;
+
+  task automatic test_drain_wait();
+    longint unsigned offered;
+    longint unsigned waited;
+    longint unsigned worst;
+    int unsigned     queue;
+    line_t           drain_line;
+    hold_fills = 1'b1;
+    lat_min = 1;
+    lat_max = 1;
+    for (int unsigned n = 0; n < NumMshr; n++) begin
+      for (int unsigned k = 0; k < L2Targets; k++) begin
+        read((n * L2Targets + k) % NumCu, make_line(5000 + n, n));
+      end
+    end
+    while ($countones(dut.u_mshr.valid_q) < NumMshr || !idle_heads()) @(posedge clk);
+    repeat (20) @(posedge clk);
+    hold_fills = 1'b0;
+    // Wait for the first installs, then offer drain lines one after another
+    while (dut.u_mshr.queued_q == '0) @(posedge clk);
+    worst = 0;
+    queue = queue_of(NumCu - 1, RZ_LANE_RESERVED);
+    for (int unsigned n = 0; n < 12; n++) begin
+      drain_line = make_line(5200 + n, n);
+      write(NumCu - 1, drain_line, random_mask(), random_data(), 1'b1);
+      offered = cycle;
+      while (!in_pipe[queue]) @(posedge clk);
+      waited = accept_cycle[queue] - offered;
+      if (waited > worst) worst = waited;
+      while (pending[queue].size() != 0) @(posedge clk);
+      if (dut.u_mshr.queued_q == '0) break;
+    end
+    run_until_idle("drain_wait");
+    $display("INFO drain_wait: a drain line waited at most %0d cycles for T (bound %0d)", worst,
+             DrainWaitBound);
+    if (worst > DrainWaitBound) begin
+      fail($sformatf("drain_wait: a drain line waited %0d cycles, above %0d", worst,
+                     DrainWaitBound));
+    end
+    read_back("drain_wait");
+  endtask
+
+  function automatic bit idle_heads();
+    for (int unsigned q = 0; q < Queues; q++) begin
+      if (pending[q].size() != 0 || in_pipe[q]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A write and an atomic to the line of a one-target MSHR, the first of them
+  // entering T in the cycle that the install is in D. The MSHR is freed by
+  // the install, so the write hits the line through the D-stage bypass and
+  // reads the array one cycle after the install wrote it.
+  longint unsigned behind_install = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.d_install && dut.replay_free && dut.u_tag_stage.t_valid_q &&
+        (dut.u_tag_stage.t_src_q == rz_l2_pkg::L2_SRC_XREQ) &&
+        (dut.t_line == dut.d_line) && (dut.t_req.kind != RZ_XREQ_READ)) begin
+      behind_install++;
+    end
+  end
+
+  task automatic test_install_atomic();
+    line_t           line;
+    longint unsigned start;
+    lat_min = 30;
+    lat_max = 30;
+    for (int unsigned n = 0; n < 16; n++) begin
+      line = make_line(6000 + n, (5 * n) % 64);
+      read(0, line);
+      start = cycle;
+      while (!(dut.replay_valid && (dut.replay_slot == '0) &&
+               (dut.u_mshr.line_q[dut.replay_index] == line))) begin
+        @(posedge clk);
+        if (cycle - start > 2000) begin
+          fail("install_atomic: no replay of the read");
+          return;
+        end
+      end
+      write(1 + n % 4, line, random_mask(), random_data());
+      atomic(5 + n % 4, line, 8 * (n % 8), RZ_AMO_ADD, 1'b1, 64'd1 + n);
+      run_until_idle("install_atomic");
+    end
+    $display("INFO install_atomic: %0d writes or atomics entered T behind a freeing install",
+             behind_install);
+    if (behind_install == 0) fail("install_atomic: no access entered T in the install cycle");
+    read_back("install_atomic");
+  endtask
+
   // Read-miss streams from every CU over a footprint far beyond the bank,
   // with a fixed memory latency. We account each D-stage slot, and follow
-  // every MSHR from allocation through its memory read and fill beats to
-  // the replay that frees it. The second half stores to 30% of the lines a
+  // every MSHR from allocation through its memory read and fill beats (as
+  // they are written into the fill line) to the replay that frees it. The second half stores to 30% of the lines a
   // CU read a few reads earlier, so evictions carry dirty victims.
   localparam int unsigned StreamLatency = 200;
   localparam int unsigned StreamWarm = 1500;
@@ -2566,7 +2770,6 @@ module tb_rz_l2_bank;
     SlotRefused,
     SlotRetryRoom,
     SlotRetryOther,
-    SlotFill,
     SlotReplayFirst,
     SlotReplayJoined,
     SlotWalk,
@@ -2593,6 +2796,8 @@ module tb_rz_l2_bank;
   longint unsigned ready_sum = 0;
   longint unsigned granted_sum = 0;
   longint unsigned wbs_at_start = 0;
+  longint unsigned beats_seen = 0;
+  longint unsigned installs_seen = 0;
   longint unsigned mshr_alloc_at[NumMshr];
   longint unsigned mshr_read_at [NumMshr];
   longint unsigned mshr_first_at[NumMshr];
@@ -2608,7 +2813,6 @@ module tb_rz_l2_bank;
         slot = t_held_before ? SlotHeld : SlotEmpty;
       end else begin
         unique case (dut.d_src)
-          rz_l2_pkg::L2_SRC_FILL: slot = SlotFill;
           rz_l2_pkg::L2_SRC_REPLAY: slot = (dut.d_slot == '0) ? SlotReplayFirst : SlotReplayJoined;
           rz_l2_pkg::L2_SRC_WALK, rz_l2_pkg::L2_SRC_FINISH: slot = SlotWalk;
           default: begin
@@ -2628,8 +2832,10 @@ module tb_rz_l2_bank;
         slot_count[slot]++;
         inflight_sum += $countones(dut.u_mshr.valid_q);
         if (dut.replay_valid && !dut.replay_ready) replay_stall++;
-        if (dut.u_mshr.ready_valid && !dut.replay_valid) replay_gap++;
-        ready_sum += dut.u_mshr.unused_ready_count;
+        if ((dut.u_mshr.queued_q != '0) && !dut.replay_valid) replay_gap++;
+        ready_sum += $countones(dut.u_mshr.queued_q);
+        if (dut.beat_valid) beats_seen++;
+        if (dut.d_install) installs_seen++;
         granted_sum += dut.u_mshr.grant_count;
       end
 
@@ -2639,8 +2845,8 @@ module tb_rz_l2_bank;
         mshr_seen[dut.alloc_index] = stream_measure;
       end
       if (rd_valid && rd_ready) mshr_read_at[rd.mshr] = cycle;
-      if (dut.d_fill && !dut.d_fill_last) mshr_first_at[dut.d_mshr] = cycle;
-      if (dut.d_fill && dut.d_fill_last) mshr_last_at[dut.d_mshr] = cycle;
+      if (dut.beat_valid && !dut.beat_last) mshr_first_at[dut.beat_mshr] = cycle;
+      if (dut.beat_valid && dut.beat_last) mshr_last_at[dut.beat_mshr] = cycle;
       if (dut.replay_free) begin
         longint unsigned life;
         life = cycle - mshr_alloc_at[dut.d_mshr];
@@ -2706,6 +2912,8 @@ module tb_rz_l2_bank;
     replay_gap = 0;
     ready_sum = 0;
     granted_sum = 0;
+    beats_seen = 0;
+    installs_seen = 0;
 
     stream_feed = 1'b1;
     fork
@@ -2742,14 +2950,16 @@ module tb_rz_l2_bank;
     $display("INFO %s: slots head miss %0d, head join %0d, head hit %0d, refused %0d", name,
              slot_count[SlotHeadMiss], slot_count[SlotHeadJoin], slot_count[SlotHeadHit],
              slot_count[SlotRefused]);
-    $display("INFO %s: slots retry for response room %0d, other retry %0d, fill beat %0d", name,
-             slot_count[SlotRetryRoom], slot_count[SlotRetryOther], slot_count[SlotFill]);
+    $display("INFO %s: slots retry for response room %0d, other retry %0d", name,
+             slot_count[SlotRetryRoom], slot_count[SlotRetryOther]);
+    $display("INFO %s: %0d fill beats beside the pipeline, %0d installs", name, beats_seen,
+             installs_seen);
     $display("INFO %s: slots replay first %0d, replay joined %0d, walk %0d, held %0d, empty %0d",
              name, slot_count[SlotReplayFirst], slot_count[SlotReplayJoined], slot_count[SlotWalk],
              slot_count[SlotHeld], slot_count[SlotEmpty]);
     if (rate < StreamTarget) begin
-      $display("INFO %s: %.3f lines per cycle is below the %.2f the port needs", name, rate,
-               StreamTarget);
+      fail($sformatf("%s: %.3f lines per cycle is below the %.2f the port needs", name, rate,
+                     StreamTarget));
     end
 
     // The measurement must add up: every cycle has one slot, and the
@@ -2838,6 +3048,11 @@ module tb_rz_l2_bank;
       "walk_way_reuse": fork test_walk_way_reuse(); join
       "retire_forward": fork test_retire_forward(); join
       "miss_stream": fork test_miss_stream(); join
+      "fill_reset": fork test_fill_reset(); join
+      "install_room": fork test_install_room(); join
+      "beat_join": fork test_beat_join(); join
+      "drain_wait": fork test_drain_wait(); join
+      "install_atomic": fork test_install_atomic(); join
       default: fail({"unknown test ", test_name});
     endcase
 
