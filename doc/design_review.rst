@@ -256,3 +256,59 @@ rather than by reading.
        any later stage, taking the newest line by bypass.
      - ``make model`` (pipeline model, scenario 1),
        ``promo_atomic_refused_gap`` (top)
+
+Findings of the fill path review
+--------------------------------
+
+The change that moved fill beats out of the bank pipeline and installs each
+line with the replay of its first target was reviewed in the same way before
+its RTL was written. The reviewers worked each case cycle by cycle on the
+proposed design and made one timing run of the proposed ready set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A ready set of 64 MSHRs with a round-robin arbiter whose pick pops in
+       the cycle of its last issue misses the 2.5 ns clock by 509 ps in the
+       MSHR file. The path runs from the arbiter's pointer through its two
+       64-bit carry chains and the target-count muxes to the last-issue
+       compare and back into the pointer.
+     - high
+     - The arbiter picks a cycle ahead into a pick register, which loads
+       only when it is empty, and a head register takes the pick and issues
+       its targets as the FIFO head did. No path runs from the arbiter into
+       the head's compare or back.
+     - ``mshr_full``, ``mshr_owed``, ``mshr_idle``, ``beat_join`` and
+       ``miss_stream`` (bank unit). ``make synth`` of the MSHR file has not
+       been run on this version.
+   * - R2
+     - 64 MSHRs with four targets each fill back to back. With no gap
+       between MSHRs, replays hold T for about 256 cycles, and a drain line
+       on the reserved lane waits as long.
+     - medium
+     - The head pops in the cycle after its last issue, which leaves T one
+       free cycle after each MSHR, as the FIFO did.
+     - ``drain_wait`` (bank unit), which fails above six cycles of wait,
+       ``promo_drain_mshr_full`` (top)
+   * - R3
+     - The bank test only reported the rate against 0.25 lines per cycle,
+       and no other test held that target.
+     - low
+     - The bank test fails below 0.25 lines per cycle in either phase.
+     - ``miss_stream`` (bank unit), 0.277 and 0.280 lines per cycle
+   * - R4
+     - The pipeline model stalled a same-line access behind the installing
+       replay as behind a writer. The RTL has no such stall, so the model
+       never reached a write or atomic that takes a one-target MSHR's line
+       from the D bypass one cycle after the install.
+     - low
+     - The model completes the line in its data stage with the install and
+       adds no stall.
+     - ``make model`` (pipeline model), ``install_atomic`` (bank unit)

@@ -317,7 +317,8 @@ The bank drives the T ports from its T register in every cycle, whatever the
 access is. The slice looks only at atomics, drain-dones and acquire fences and
 ignores the rest. ``t_advance_i`` must be high exactly in the cycles in which
 the bank's T register loads its D register, so the two D registers hold the
-same access. A fill that takes the D slot leaves the slice's D stage empty.
+same access. Fill beats never take the D slot, and the install of a fill
+line is a replay that the slice sees like any other.
 
 In D, the bank drives ``d_perform_i`` from its hit decision, and the slice
 writes its table and per-CU state at the end of that cycle only when it is

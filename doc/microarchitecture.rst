@@ -198,9 +198,9 @@ dirty mask only counts while its line is partial or dirty.
 A line read that finds a partial line, or an atomic whose word is not dirty
 there, allocates an MSHR on the line's own way. The way stays partial and
 keeps its dirty bytes while the fill is in flight, and later accesses to the
-line join the target list as they do for any miss. The fill writes only the
-bytes that are not dirty, so the line becomes full and stays dirty, and the
-targets then replay in order. The dirty mask is left as it was, so a later
+line join the target list as they do for any miss. The fill takes only the
+bytes that are not dirty, so the installed line is full and stays dirty, and
+the targets then replay in order. The dirty mask is left as it was, so a later
 write-back still carries only the written bytes in its strobe. There is no
 write-back on this path and exactly one memory read.
 
@@ -232,6 +232,51 @@ no longer owed. The response queue has eight entries and
 sends the oldest entry whose CU has a credit, with at most four per CU. When
 it runs short of room, a crossbar request is retried and a replay waits in T.
 
+Fill beats do not enter the pipeline. Each beat is registered twice beside
+T and D and then written, merged as described under the data array, into
+the fill line of its MSHR, so a missed line costs only two pipeline slots
+(its crossbar head and the replay of its first target). The last beat makes
+the MSHR ready. The replay of target 0 of an MSHR whose fill did not fail
+carries an install flag. It enters T like any replay, reads the fill line as
+it leaves T, and in D it writes the whole line into the data array, sets the
+way ``CLEAN`` (``DIRTY`` for a merged line, which keeps its dirty mask) and
+answers its own read or atomic from the fill line. The decision in D treats
+the way as already filled, so an atomic as target 0 starts from a clean line
+and a read finds no partial line. Target 0 is always the access that
+allocated, a line read or an atomic, so the install never carries a write.
+Joined targets replay after it in list order and read the installed line
+from the array, or from A and W through the usual forwarding. An MSHR whose
+fill failed gets no install, and its targets replay as described above.
+
+The way stays pending from the allocation to the last replay, so nothing
+else can write it between the fill and the install. An access that reaches
+T while the install is in D either joins the list (more targets remain) or,
+for a one-target MSHR, finds the MSHR freed by the install, takes the line
+state from the D bypass and reads the array one cycle after the install
+wrote it.
+
+Filled MSHRs wait in a ready set, one bit per MSHR. A 64-way round-robin
+arbiter picks one ready MSHR a cycle ahead into a pick register, and a head
+register takes the pick when it is free and issues the waiting targets of
+its MSHR in order, one per cycle, as a FIFO head would. We register the pick
+because the arbiter's carry chains and the head's last-issue compare do not
+fit into one 2.5 ns cycle together. The head leaves T one free cycle after
+the last target of each MSHR, so walk visits and reserved-lane drain lines
+are never locked out by a long run of replays. With all 64 MSHRs ready and
+four targets each, a drain line waits for T at most six cycles
+(``drain_wait``). A join into a filled MSHR that is not queued, or that is
+just leaving the head, sets its ready bit again. A last beat and such a join
+can land in the same cycle, which is why a set replaced the FIFO. Replays of
+different lines no longer follow the fill order, which nothing relies on,
+and an MSHR still waits behind at most 63 others, so the bound on a walk's
+wait for one way is unchanged.
+
+Under a stream of read misses from all 16 CUs with 200 cycles of memory
+latency, a bank finishes 0.277 lines per cycle (0.280 with 30% stores)
+against 0.181 (0.190) when fill beats took the D slot, with an MSHR lifetime
+of 214 cycles instead of 300 (``make test-l2``, test ``miss_stream``). Two
+banks share a 256-bit port, so each needs 0.25.
+
 L2 data array
 -------------
 
@@ -249,10 +294,13 @@ data half   8          256 x 256     line data, one port (``rz_ram_sp``)
 saved line  1          64 x 512      partial line of each merging MSHR, one
                                      read and one write port
                                      (``rz_ram_1r1w``)
+fill line   2          64 x 256      one half of the line of each filling
+                                     MSHR, one read and one write port
+                                     (``rz_ram_1r1w``)
 ==========  =========  ============  =======================================
 
-In D, an access reads both halves of its line's sub-bank, or a fill beat
-writes one half. The write-retire buffer (``rz_l2_retire``) holds up to eight
+In D, an access reads both halves of its line's sub-bank, or an install
+writes both halves with the fill line. The write-retire buffer (``rz_l2_retire``) holds up to eight
 merged lines from W, one entry per line, and a second push of a line
 overwrites its entry. An entry is written back, both halves at once, in any
 cycle in which D leaves its sub-bank alone. A read of a line that is in the
@@ -264,17 +312,21 @@ When a fill completes a partial line, the bytes that are dirty must survive
 it. We keep a copy of the partial line for that. The allocating read reads
 the line in D like any other line read, and in M its newest copy (including
 a write still in A or W) goes into the saved-line RAM at the MSHR's index.
-Each fill beat reads the saved line in T, and D writes the beat with the
+Each fill beat reads the saved line the cycle after it arrives, and the
+cycle after that the beat is written into its half of the fill line with the
 saved bytes under the keep mask and the memory bytes elsewhere. The first
 beat always comes after the save, because the memory read leaves after the
-allocation. A fill into a line that is still in the retire buffer
-also updates the buffered copy under the keep mask, so the copy that retires
-later is the merged line.
+allocation. The port sends at most one beat per cycle, so each fill-line RAM
+takes at most one write per cycle and a beat never waits. If the retire
+buffer still holds the way when the install comes (the victim's line, or
+the partial line from before the allocation), the install replaces that
+entry with the fill line, so nothing older retires over it later.
 
 For example, if a store left bytes 8 to 15 of line L dirty and a line read
 allocated MSHR 5 for L, entry 5 of the saved-line RAM holds the store's bytes.
-Fill beat 0 then writes half 0 of L as memory bytes 0 to 7 and 16 to 31 with
-the saved bytes 8 to 15, and beat 1 writes memory bytes only.
+Fill beat 0 then writes half 0 of fill line 5 as memory bytes 0 to 7 and 16
+to 31 with the saved bytes 8 to 15, and beat 1 writes memory bytes only. The
+read's replay installs fill line 5 into L's way as a dirty line.
 
 Two other ways were considered, a read-modify-write of each merged beat
 through the one port and assembling the line in the retire buffer. Both need
@@ -288,7 +340,10 @@ never retires its entries. The saved line has one entry per MSHR and costs
 no cycle, so fills keep their rate of one beat per cycle. The full-line load
 of ``partial_line_read`` (``make test-top``) took 250 cycles at 2x1 and 249
 at 4x2 both with the byte-masked array and with this one. The price is 32
-Kbit per bank, 6% of the 512 Kbit of line data.
+Kbit per bank, 6% of the 512 Kbit of line data, and the fill line costs
+another 32 Kbit. Merging each beat in place in one RAM would save the second,
+but then a save and a beat could want its one write port in the same cycle,
+and neither can wait.
 
 The rule from DR17 is unchanged. A walk skips a way with an active MSHR and
 comes back after the fill and its targets, so it never drops a partial line
@@ -316,7 +371,7 @@ Walk engine and system scope
 
 Each bank has a walk engine for flushes (write back every dirty line and
 keep it clean) and invalidations (write back dirty lines and drop every
-line). Walk visits enter the T stage below fill beats and replays and above
+line). Walk visits enter the T stage below replays and above
 the crossbar heads, so traffic keeps flowing during a walk. A way whose line
 has an active MSHR is skipped, and the walk stays on that set until the fill
 and its targets are done. The walk then writes back the bytes that the

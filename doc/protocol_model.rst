@@ -78,9 +78,11 @@ Pipeline model
 
 ``dv/murphi/rz_promotion_pipe.m`` has one bank and 3 CUs. The bank holds line
 S (sync words A and B) and line D (one slot per CU). One clock rule moves the
-tag, data, execute and write-back stages at once, and the arbitration picks a
-fill, then an MSHR replay, then a reserved lane, then a normal lane, or
-nothing. The tables are the L2 line state with dirty bits per word and slot,
+tag, data, execute and write-back stages at once, and the arbitration picks
+an MSHR replay, then a reserved lane, then a normal lane, or nothing. Memory
+returns the fill at any time after the allocation, and the replay of the
+first target completes the line in the data stage (memory data under the
+dirty bytes) before its own access, as the install does in the RTL. The tables are the L2 line state with dirty bits per word and slot,
 one MSHR with a target list of 2 and owed-MSHR bits, a detector set of two
 ways (one in scenario 3), the per-CU command, fresh-drain and eviction-wait
 state, and a promotion buffer of 3 entries. The CUs send scripted requests,
@@ -165,11 +167,13 @@ fails if a verifier finds an error or runs past five minutes. Measured with
      - 16 s
      - 62 s
    * - Pipeline model, scenarios 1 to 5
-     - 88,735
+     - 81,559
      - 3 s
-     - 25 s
+     - 44 s
 
-The whole target took 1 min 46 s. Build time is rumur plus gcc, and the
+The whole target took 1 min 46 s in the run that measured the message model.
+The pipeline row comes from a later run, after the fill path change, on a
+busier machine. Build time is rumur plus gcc, and the
 check times vary with the load on the machine (23 s in an earlier run).
 Scenario 4 of the message model, the eviction race, is the largest at about
 640,000 states.
@@ -276,8 +280,9 @@ These were open in the plan and the models fix them.
   read and written in the data stage only.
 - An atomic in the tag stage goes on behind older same-line atomics in any
   later stage. The data-stage read and the execute stage both take the line of
-  a same-line atomic in write-back. An older same-line plain write, fill or
-  allocating read stalls the tag stage. A refused request forwards nothing.
+  a same-line atomic in write-back. An older same-line plain write or
+  allocating read stalls the tag stage. The replay that installs a line
+  completes it in the data stage and stalls nothing behind it. A refused request forwards nothing.
 - An atomic that joins a target list touches the detector only when it
   replays. The promotion buffer entry is allocated in the data stage and
   leaves after write-back.

@@ -2659,7 +2659,7 @@ module tb_rz_l2_bank;
   // replay back to back. The head leaves T free for one cycle after each
   // MSHR, so the drain waits at most for the four replays of one MSHR, that
   // free cycle and the cycle in which it is offered.
-  localparam int unsigned DrainWaitBound = L2Targets + 2;
+  localparam int unsigned DrainWaitBound = rz_l2_pkg::L2Targets + 2;
 
   task automatic test_drain_wait();
     longint unsigned offered;
@@ -2671,8 +2671,8 @@ module tb_rz_l2_bank;
     lat_min = 1;
     lat_max = 1;
     for (int unsigned n = 0; n < NumMshr; n++) begin
-      for (int unsigned k = 0; k < L2Targets; k++) begin
-        read((n * L2Targets + k) % NumCu, make_line(5000 + n, n));
+      for (int unsigned k = 0; k < rz_l2_pkg::L2Targets; k++) begin
+        read((n * rz_l2_pkg::L2Targets + k) % NumCu, make_line(5000 + n, n));
       end
     end
     while ($countones(dut.u_mshr.valid_q) < NumMshr || !idle_heads()) @(posedge clk);

@@ -36,8 +36,8 @@ type
   -- LINE_S holds sync words A and B, LINE_D holds one version slot per CU
   line_id_t : enum { LINE_S, LINE_D };
   lstate_t : enum { L_INVALID, L_PARTIAL, L_FULL };
-  kind_t : enum { K_ATOMIC, K_WRITE, K_READ, K_FENCE, K_DONE, K_FILL };
-  src_t : enum { SRC_NORMAL, SRC_RESERVED, SRC_REPLAY, SRC_FILL };
+  kind_t : enum { K_ATOMIC, K_WRITE, K_READ, K_FENCE, K_DONE };
+  src_t : enum { SRC_NORMAL, SRC_RESERVED, SRC_REPLAY };
   order_t : enum { ORD_RELAXED, ORD_ACQUIRE, ORD_RELEASE, ORD_ACQ_REL };
   aop_t : enum { AOP_LOAD, AOP_STORE, AOP_RMW };
   scope_t : enum { SCOPE_WG, SCOPE_AGENT };
@@ -96,8 +96,6 @@ type
   mshr_t : record
     active : boolean;
     line : line_id_t;
-    fill_ready : boolean;
-    fill_sent : boolean;
     filled : boolean;
     count : 0..TARGETS;
     issued : 0..TARGETS;
@@ -265,7 +263,7 @@ end;
 
 function has_line(r : req_t) : boolean;
 begin
-  return r.kind = K_ATOMIC | r.kind = K_WRITE | r.kind = K_READ | r.kind = K_FILL;
+  return r.kind = K_ATOMIC | r.kind = K_WRITE | r.kind = K_READ;
 end;
 
 function is_release(o : order_t) : boolean;
@@ -558,6 +556,19 @@ begin
   return !mshr.active & (owed[c] | forall y : cu_t do !owed[y] endforall);
 end;
 
+-- fill of the MSHR's line: memory data never overwrites dirty bytes, and
+-- memory holds zeros
+procedure install_line(l : line_id_t);
+begin
+  if l = LINE_S then
+    for v : word_t do if !s_dirty[v] then s_val[v] := 0; endif; endfor;
+    s_state := L_FULL;
+  else
+    for y : cu_t do if !d_dirty[y] then d_val[y] := 0; endif; endfor;
+    d_state := L_FULL;
+  endif;
+end;
+
 -- data stage: hit, join a target list, or refuse (retry from the lane)
 procedure data_stage(var s : stage_t; var committed : boolean; w0 : stage_t);
 var l : line_id_t;
@@ -569,15 +580,18 @@ begin
   s.parked := false;
   committed := true;
   c := s.req.cu;
-  if s.req.kind = K_FILL then
-    s.performed := true;
-  elsif s.req.kind = K_DONE then
+  if s.req.kind = K_DONE then
     data_done(s);
   elsif s.req.kind = K_FENCE then
     s.respond := true;
     data_fence(s);
   else
     l := line_of(s.req);
+    -- the first target's replay installs the line, with memory data under
+    -- the dirty bytes, before its own access
+    if s.src = SRC_REPLAY & s.tgt = 0 then
+      install_line(l);
+    endif;
     if l = LINE_S then
       hit := s_state = L_FULL | (s_state = L_PARTIAL & s_dirty[s.req.word]);
     elsif s.req.kind = K_READ then
@@ -626,8 +640,6 @@ begin
       owed[c] := false;
       mshr.active := true;
       mshr.line := l;
-      mshr.fill_ready := false;
-      mshr.fill_sent := false;
       mshr.filled := false;
       mshr.count := 1;
       mshr.issued := 0;
@@ -649,7 +661,6 @@ function writes_line(s : stage_t; l : line_id_t) : boolean;
 begin
   if !s.valid then return false; endif;
   if !has_line(s.req) then return false; endif;
-  if s.req.kind = K_FILL then return mshr.line = l; endif;
   if line_of(s.req) != l then return false; endif;
   -- a plain read hit neither writes nor allocates
   return !(s.req.kind = K_READ & line_state(l) = L_FULL);
@@ -659,7 +670,7 @@ function tag_stall(s : stage_t; d : stage_t; e : stage_t; w : stage_t) : boolean
 var l : line_id_t;
 begin
   if !has_line(s.req) then return false; endif;
-  if s.req.kind = K_FILL then l := mshr.line; else l := line_of(s.req); endif;
+  l := line_of(s.req);
   -- back-to-back atomics to one line go on and take the forwarded line
   if s.req.kind = K_ATOMIC & FIX_ATOMIC_BYPASS then
     return (writes_line(d, l) & d.req.kind != K_ATOMIC) |
@@ -683,11 +694,6 @@ end;
 function replay_ready() : boolean;
 begin
   return mshr.active & mshr.filled & mshr.issued < mshr.count;
-end;
-
-function fill_ready() : boolean;
-begin
-  return mshr.active & mshr.fill_ready & !mshr.fill_sent;
 end;
 
 function reserved_ready(c : cu_t) : boolean;
@@ -747,17 +753,16 @@ endruleset;
 
 ---------------------------------------------------------------------------
 -- bank clock: every stage moves at once; src picks the arbitration winner
--- among requesters of the highest ready class (0 none, 1 fill, 2 replay,
--- 3..5 reserved lane of CU 0..2, 6..8 normal lane of CU 0..2)
+-- among requesters of the highest ready class (0 none, 1 replay,
+-- 2..4 reserved lane of CU 0..2, 5..7 normal lane of CU 0..2)
 
-ruleset pick : 0..8 do
+ruleset pick : 0..7 do
 rule "clock"
   (pick = 0) |
-  (pick = 1 & fill_ready()) |
-  (pick = 2 & !fill_ready() & replay_ready()) |
-  (pick >= 3 & pick <= 5 & !fill_ready() & !replay_ready() & reserved_ready(pick - 3)) |
-  (pick >= 6 & !fill_ready() & !replay_ready() &
-   (forall c : cu_t do !reserved_ready(c) endforall) & normal_ready(pick - 6))
+  (pick = 1 & replay_ready()) |
+  (pick >= 2 & pick <= 4 & !replay_ready() & reserved_ready(pick - 2)) |
+  (pick >= 5 & !replay_ready() &
+   (forall c : cu_t do !reserved_ready(c) endforall) & normal_ready(pick - 5))
 ==>
 var w0 : stage_t;
     e0 : stage_t;
@@ -868,16 +873,6 @@ begin
     elsif w0.req.kind = K_WRITE then
       d_val[w0.req.cu] := w0.req.data;
       d_dirty[w0.req.cu] := true;
-    elsif w0.req.kind = K_FILL then
-      -- memory data never overwrites dirty bytes; memory holds zeros
-      if mshr.line = LINE_S then
-        for v : word_t do if !s_dirty[v] then s_val[v] := 0; endif; endfor;
-        s_state := L_FULL;
-      else
-        for y : cu_t do if !d_dirty[y] then d_val[y] := 0; endif; endfor;
-        d_state := L_FULL;
-      endif;
-      mshr.filled := true;
     endif;
   endif;
 
@@ -889,21 +884,16 @@ begin
     if pick != 0 then
       tstage.valid := true;
       if pick = 1 then
-        tstage.src := SRC_FILL;
-        tstage.req.kind := K_FILL;
-        tstage.req.cu := mshr.tgt[0].cu;
-        mshr.fill_sent := true;
-      elsif pick = 2 then
         tstage.src := SRC_REPLAY;
         tstage.req := mshr.tgt[mshr.issued];
         tstage.tgt := mshr.issued;
         mshr.issued := mshr.issued + 1;
-      elsif pick <= 5 then
+      elsif pick <= 4 then
         tstage.src := SRC_RESERVED;
-        tstage.req := lane_reserved[pick - 3];
+        tstage.req := lane_reserved[pick - 2];
       else
         tstage.src := SRC_NORMAL;
-        tstage.req := lane_normal[pick - 6];
+        tstage.req := lane_normal[pick - 5];
       endif;
     endif;
   endif;
@@ -914,10 +904,10 @@ endruleset;
 -- memory and CUs
 
 rule "memory returns fill"
-  mshr.active & !mshr.fill_ready
+  mshr.active & !mshr.filled
 ==>
 begin
-  mshr.fill_ready := true;
+  mshr.filled := true;
 end;
 
 ruleset c : cu_t do

@@ -71,9 +71,10 @@ control block, all on one clock.
 ## Measured results
 
 Each figure names the make target and test that printed it. The simulation
-figures come from one CI run of this tree. The two model figures come from an
-earlier run of `make model`, which is not part of CI and whose models have
-not changed since. The reference model's search figure comes from a run of
+figures come from one CI run of this tree, except the bank's miss rate, which
+comes from a run of `make test-l2` after the fill path change. The two model
+figures come from runs of `make model`, which is not part of CI, the pipeline
+model's from a run after its change for the fill path. The reference model's search figure comes from a run of
 `make model-mixed-sweep`, which is not part of CI either.
 
 | Figure | Target | Measured | Make target |
@@ -89,6 +90,7 @@ not changed since. The reference model's search figure comes from a run of
 | Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
+| Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.277, and 0.280 with 30% stores | `make test-l2`, test `miss_stream` |
 | Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 249 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
 | Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 124 cycles | `make test-l2`, test `walk_starve` |
 | same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 861 cycles | `make test-l2`, test `walk_way_reuse` |
@@ -97,7 +99,7 @@ not changed since. The reference model's search figure comes from a run of
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
-| Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
+| Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
 | `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 10 minutes (603 s) | `bash .ci/run` |
 
@@ -231,9 +233,10 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
   1,211 and 839 cycles down to 27 to 34 (see the microarchitecture notes).
 - Under the fifteen load streams of `promo_drain_mshr_full`, bank 0's tag
   stage is nearly always busy. Over the 817 cycles of the slow second round
-  before the change, it took 266 fill beats, 133 replays and 390 crossbar
-  heads, 234 of which were refused for want of an MSHR, and the bank finished
-  only about 0.16 lines per cycle. In the three slow rounds its outstanding
+  before the change to the reserved lane, it took 266 fill beats, 133
+  replays and 390 crossbar heads, 234 of which were refused for want of an
+  MSHR, and the bank finished only about 0.16 lines per cycle. Fill beats no
+  longer take tag-stage slots, and this round has not been measured again. In the three slow rounds its outstanding
   reads fell to between 0 and 5 while the acquire waited. Whether they also
   dip outside a long promotion has not been measured.
 - The reference model's order search of mixed blocks has no bound below its
