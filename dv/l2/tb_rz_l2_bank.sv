@@ -2637,7 +2637,7 @@ module tb_rz_l2_bank;
     credit_pct = 40;
     lat_min = 10;
     lat_max = 80;
-    for (int unsigned n = 0; n < 400; n++) begin
+    for (int unsigned n = 0; n < 1600; n++) begin
       line = make_line(4000 + n / 4, (n / 4) % 64);
       if (n % 4 == 3 && $urandom_range(1)) begin
         write(n % NumCu, line, random_mask(), random_data());
@@ -2666,6 +2666,7 @@ module tb_rz_l2_bank;
     longint unsigned waited;
     longint unsigned worst;
     int unsigned     queue;
+    int unsigned     measured;
     line_t           drain_line;
     hold_fills = 1'b1;
     lat_min = 1;
@@ -2681,20 +2682,24 @@ module tb_rz_l2_bank;
     // Wait for the first installs, then offer drain lines one after another
     while (dut.u_mshr.queued_q == '0) @(posedge clk);
     worst = 0;
+    measured = 0;
     queue = queue_of(NumCu - 1, RZ_LANE_RESERVED);
-    for (int unsigned n = 0; n < 12; n++) begin
+    for (int unsigned n = 0; n < 24; n++) begin
       drain_line = make_line(5200 + n, n);
       write(NumCu - 1, drain_line, random_mask(), random_data(), 1'b1);
       offered = cycle;
       while (!in_pipe[queue]) @(posedge clk);
       waited = accept_cycle[queue] - offered;
       if (waited > worst) worst = waited;
+      measured++;
       while (pending[queue].size() != 0) @(posedge clk);
       if (dut.u_mshr.queued_q == '0) break;
     end
     run_until_idle("drain_wait");
-    $display("INFO drain_wait: a drain line waited at most %0d cycles for T (bound %0d)", worst,
-             DrainWaitBound);
+    $display("INFO drain_wait: %0d drain lines during the replays waited at most %0d cycles for T",
+             measured, worst);
+    $display("INFO drain_wait: bound %0d cycles", DrainWaitBound);
+    if (measured < 8) fail($sformatf("drain_wait: only %0d drain lines met the replays", measured));
     if (worst > DrainWaitBound) begin
       fail($sformatf("drain_wait: a drain line waited %0d cycles, above %0d", worst,
                      DrainWaitBound));

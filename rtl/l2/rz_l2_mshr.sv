@@ -2,8 +2,8 @@
 // a line, the way reserved for it, and an ordered list of four targets kept in
 // a target RAM at {entry, slot}. After the last fill beat the entry joins the
 // ready set, and the replay engine feeds its targets back into the pipeline in
-// order. Target 0 of a good fill carries the install of the line, and the last
-// target to leave the D stage frees the entry. Freed entries go round-robin to CUs that were
+// order. Target 0 of a good fill installs the line, and the last target to
+// leave D frees the entry. Freed entries go round-robin to CUs that were
 // refused one before anyone else may take them, and a grant lasts until the
 // CU's next access reaches D, used or not. An entry that completes a partial
 // line keeps the line's dirty mask, so its fill skips those bytes.

@@ -1,10 +1,10 @@
 // Tag stage of the L2 bank and the D-stage register it loads. It picks an
 // MSHR replay, then a walk-engine access, then the offered crossbar flit,
-// decodes the access and decides whether it reads the tag and dirty rows, takes them from
-// the access ahead of it, waits, or goes on marked for retry. Line state, PLRU
-// and the MSHR match are copied into D with the D-stage access's own update
-// applied, so they are current when the next access is decided. Fill beats
-// pass beside the pipeline in two registers on their way to the fill line.
+// decodes the access and decides whether it reads the tag and dirty rows,
+// takes them from the access ahead of it, waits, or goes on marked for retry.
+// Line state, PLRU and the MSHR match are copied into D with the D-stage
+// access's own update applied. Fill beats pass beside the pipeline in two
+// registers on their way to the fill line.
 module rz_l2_tag_stage
   import rz_pkg::*;
   import rz_l2_pkg::*;
