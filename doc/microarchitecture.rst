@@ -271,11 +271,33 @@ different lines no longer follow the fill order, which nothing relies on,
 and an MSHR still waits behind at most 63 others, so the bound on a walk's
 wait for one way is unchanged.
 
-Under a stream of read misses from all 16 CUs with 200 cycles of memory
-latency, a bank finishes 0.277 lines per cycle (0.280 with 30% stores)
-against 0.181 (0.190) when fill beats took the D slot, with an MSHR lifetime
-of 214 cycles instead of 300 (``make test-l2``, test ``miss_stream``). Two
-banks share a 256-bit port, so each needs 0.25.
+Two banks share a 256-bit port, so to keep the port busy with 200 cycles of
+memory latency each bank must finish 0.25 lines per cycle. The table gives
+the figures of ``miss_stream`` (``make test-l2``, seed 1), in which all 16
+CUs keep four misses each queued at one bank, over 8,000 cycles, with fill
+beats in the D slot (before) and with the fill line (now). The second phase
+adds 30% stores to lines read a few reads earlier. Slots are D-stage cycles.
+
+==================================  ======  ======  ======  ======
+Figure                              Before          Now
+----------------------------------  --------------  --------------
+\                                   reads   stores  reads   stores
+==================================  ======  ======  ======  ======
+lines per cycle                     0.181   0.190   0.277   0.280
+MSHRs in flight, mean               55.0    50.4    59.7    59.7
+MSHR lifetime, cycles               299.5   263.5   213.9   213.5
+last fill beat to free, cycles      89.1    54.3    6.6     6.6
+slots, head that allocated          1,452   1,551   2,229   2,237
+slots, head that hit                0       640     0       908
+slots, head refused, no MSHR        1,929   893     3,125   2,048
+slots, fill beat                    2,958   3,038   0       0
+slots, replay of target 0           1,450   1,519   2,216   2,241
+slots, held by a hazard             211     359     430     566
+==================================  ======  ======  ======  ======
+
+With two slots per line the pipeline has room to spare, and the 64 MSHRs
+become the limit: about 61 entries that are not held for owed CUs, over a
+lifetime of 214 cycles, give 0.28 lines per cycle.
 
 L2 data array
 -------------
