@@ -2623,9 +2623,11 @@ module tb_rz_l2_bank;
     read_back("install_room");
   endtask
 
-  // A last fill beat and a join into another, filled MSHR in one cycle. Each
-  // line is read or written by four CUs in a row, so joins keep landing on
-  // MSHRs whose targets are still replaying while other fills arrive.
+  // A last fill beat and a join into another, filled MSHR in one cycle. CUs
+  // 0 to 7 stream read misses, and CUs 8 to 15 read, write or add to lines
+  // the stream missed a little earlier. With few response credits the filled
+  // MSHRs wait long to replay, so those accesses join filled MSHRs while the
+  // fills of newer lines keep landing.
   longint unsigned beat_join_cycles = 0;
 
   always @(posedge clk) begin
@@ -2633,19 +2635,32 @@ module tb_rz_l2_bank;
   end
 
   task automatic test_beat_join();
-    line_t line;
-    credit_pct = 40;
-    lat_min = 10;
-    lat_max = 80;
-    for (int unsigned n = 0; n < 1600; n++) begin
-      line = make_line(4000 + n / 4, (n / 4) % 64);
-      if (n % 4 == 3 && $urandom_range(1)) begin
-        write(n % NumCu, line, random_mask(), random_data());
-      end else if (n % 4 == 2 && $urandom_range(3) == 0) begin
-        atomic(n % NumCu, line, 8 * $urandom_range(7), RZ_AMO_ADD, 1'b1, 64'd3);
-      end else begin
-        read(n % NumCu, line);
+    line_t       line;
+    int unsigned next;
+    int unsigned lag;
+    credit_pct = 30;
+    lat_min = 20;
+    lat_max = 40;
+    next = 0;
+    for (int unsigned n = 0; n < 3000; n++) begin
+      for (int unsigned cu = 0; cu < NumCu / 2; cu++) begin
+        if (pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) begin
+          read(cu, make_line(4000 + next, next % 64));
+          next++;
+        end
       end
+      for (int unsigned cu = NumCu / 2; cu < NumCu; cu++) begin
+        if (next > 48 && pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) begin
+          lag = 8 + $urandom_range(40);
+          line = make_line(4000 + next - lag, (next - lag) % 64);
+          case ($urandom_range(3))
+            0: write(cu, line, random_mask(), random_data());
+            1: atomic(cu, line, 8 * $urandom_range(7), RZ_AMO_ADD, 1'b1, 64'd3);
+            default: read(cu, line);
+          endcase
+        end
+      end
+      @(posedge clk);
     end
     run_until_idle("beat_join");
     $display("INFO beat_join: %0d cycles with a last beat and a join to a filled MSHR",
