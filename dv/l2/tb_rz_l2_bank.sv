@@ -2650,8 +2650,8 @@ module tb_rz_l2_bank;
         end
       end
       for (int unsigned cu = NumCu / 2; cu < NumCu; cu++) begin
-        if (next > 48 && pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) begin
-          lag = 8 + $urandom_range(40);
+        if (next > 16 && pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) begin
+          lag = 2 + $urandom_range(10);
           line = make_line(4000 + next - lag, (next - lag) % 64);
           case ($urandom_range(3))
             0: write(cu, line, random_mask(), random_data());
