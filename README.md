@@ -71,8 +71,8 @@ control block, all on one clock.
 ## Measured results
 
 Each figure names the make target and test that printed it. The simulation
-figures come from one CI run of this tree, except the bank's miss rate, which
-comes from a run of `make test-l2` after the fill path change. The two model
+figures come from one CI run of this tree, except the bank unit's figures
+from `make test-l2`, which come from a run after the fill path change. The two model
 figures come from runs of `make model`, which is not part of CI, the pipeline
 model's from a run after its change for the fill path. The reference model's search figure comes from a run of
 `make model-mixed-sweep`, which is not part of CI either.
@@ -92,9 +92,9 @@ model's from a run after its change for the fill path. The reference model's sea
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
 | Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.277, and 0.280 with 30% stores | `make test-l2`, test `miss_stream` |
 | Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 249 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
-| Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 124 cycles | `make test-l2`, test `walk_starve` |
-| same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 861 cycles | `make test-l2`, test `walk_way_reuse` |
-| System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,536 cycles) | `make test-l2`, test `sys_starve` |
+| Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 121 cycles | `make test-l2`, test `walk_starve` |
+| same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 898 cycles | `make test-l2`, test `walk_way_reuse` |
+| System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,488 cycles) | `make test-l2`, test `sys_starve` |
 | Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 3,402 and 3,161 cycles | `make test-top`, test `maint_traffic` |
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
