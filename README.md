@@ -72,7 +72,9 @@ control block, all on one clock.
 
 Each figure names the make target and test that printed it. The simulation
 figures come from one CI run of this tree, except the bank unit's figures
-from `make test-l2`, which come from a run after the fill path change. The two model
+from `make test-l2` and the 16x8 figures of `l2_hit_random`, `dr11_throughput`,
+`promo_drain_mshr_full`, `promo_latency` and `make latency`, which come from
+runs after the fill path change. The two model
 figures come from runs of `make model`, which is not part of CI, the pipeline
 model's from a run after its change for the fill path. The reference model's search figure comes from a run of
 `make model-mixed-sweep`, which is not part of CI either.
@@ -80,13 +82,13 @@ model's from a run after its change for the fill path. The reference model's sea
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 miss that hits in the L2, no other traffic, 16x8 | at most 20 cycles | 13 cycles | `make latency` |
-| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.5% (7.96 per cycle) | `make test-top`, test `l2_hit_random` |
-| same with 30% stores | at least 85% | 98.8% (7.90 per cycle), against 92.3% before aged and high-water WCB lines moved to the reserved lane | `make test-top`, test `l2_hit_random` |
-| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.3%, and 92.1% with 30% stores (87.0% before the reserved-lane change) | `make test-top`, test `dr11_throughput` |
+| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 100.0% (8.00 per cycle) | `make test-top`, test `l2_hit_random` |
+| same with 30% stores | at least 85% | 98.4% (7.87 per cycle), against 92.3% before aged and high-water WCB lines moved to the reserved lane | `make test-top`, test `l2_hit_random` |
+| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 95.3%, and 92.3% with 30% stores (87.0% before the reserved-lane change) | `make test-top`, test `dr11_throughput` |
 | Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 27 to 34 cycles over four rounds, 63 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
+| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 32 to 50 cycles over four rounds, 50 to 64 reads outstanding (27 to 34 and 63 to 64 before fill beats left the bank pipeline) | `make test-top`, test `promo_drain_mshr_full` |
 | Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
