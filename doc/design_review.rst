@@ -281,13 +281,21 @@ proposed design and made one timing run of the proposed ready set.
        64-bit carry chains and the target-count muxes to the last-issue
        compare and back into the pointer.
      - high
-     - The arbiter picks a cycle ahead into a pick register, which loads
+     - The pick is made a cycle ahead into a pick register, which loads
        only when it is empty, and a head register takes the pick and issues
-       its targets as the FIFO head did. No path runs from the arbiter into
-       the head's compare or back.
+       its targets as the FIFO head did, so no path runs from the pick into
+       the head's compare or back. The round-robin pick is two find-first
+       trees instead of ``rz_rr_arb``. With the pick registered but still
+       made by ``rz_rr_arb``, the path from its pointer through both carry
+       chains to the ready bits missed 2.5 ns by 630 ps, in a run of
+       ``syn/synth.sh`` on the MSHR file alone, on a copy whose port budgets
+       treat every MSHR port as flop to flop.
      - ``mshr_full``, ``mshr_owed``, ``mshr_idle``, ``beat_join`` and
-       ``miss_stream`` (bank unit). ``make synth`` of the MSHR file has not
-       been run on this version.
+       ``miss_stream`` (bank unit). In the same kind of run with the trees,
+       every flop-to-flop path of the MSHR file meets 2.5 ns, the worst with
+       240.6 ps to spare. Its port paths were not judged, because the copy's
+       budgets are not the project's, and ``make synth`` has not been run on
+       this version.
    * - R2
      - 64 MSHRs with four targets each fill back to back. With no gap
        between MSHRs, replays hold T for about 256 cycles, and a drain line

@@ -255,12 +255,15 @@ for a one-target MSHR, finds the MSHR freed by the install, takes the line
 state from the D bypass and reads the array one cycle after the install
 wrote it.
 
-Filled MSHRs wait in a ready set, one bit per MSHR. A 64-way round-robin
-arbiter picks one ready MSHR a cycle ahead into a pick register, and a head
+Filled MSHRs wait in a ready set, one bit per MSHR. A round-robin pick
+chooses one ready MSHR a cycle ahead into a pick register, and a head
 register takes the pick when it is free and issues the waiting targets of
-its MSHR in order, one per cycle, as a FIFO head would. We register the pick
-because the arbiter's carry chains and the head's last-issue compare do not
-fit into one 2.5 ns cycle together. The head leaves T one free cycle after
+its MSHR in order, one per cycle, as a FIFO head would. The pick is the
+lowest ready MSHR at or above a pointer, or else the lowest ready MSHR, and
+the pointer then moves one past it. It is built as two find-first trees of
+six levels rather than with ``rz_rr_arb``, whose two 64-bit carry chains
+took most of the cycle. We register the pick because a pick and the head's
+last-issue compare do not fit into one 2.5 ns cycle together. The head leaves T one free cycle after
 the last target of each MSHR, so walk visits and reserved-lane drain lines
 are never locked out by a long run of replays. With all 64 MSHRs ready and
 four targets each, a drain line waits for T at most six cycles

@@ -190,12 +190,22 @@ module rz_l2_mshr
   // 64-way arbiter and the head's last-issue compare do not fit one cycle
   // together. The pick only loads into an empty register, so the arbiter
   // never waits on the head.
+  //
+  // The round-robin pick is two find-first trees, one over the ready entries
+  // at or above the pointer and one over all of them. The pointer moves one
+  // past each pick. The carry chains of rz_rr_arb missed the clock here by
+  // 0.6 ns even with the pick registered.
   logic        [NumMshr-1:0] ready_q;
   logic                      fill_push;
   logic                      join_push;
   logic                      pick_valid_q;
   mshr_index_t               pick_q;
-  logic        [NumMshr-1:0] unused_pick_grant;
+  mshr_index_t               pick_pointer_q;
+  logic        [NumMshr-1:0] ready_above;
+  logic                      above_any;
+  mshr_index_t               above_index;
+  logic                      lowest_any;
+  mshr_index_t               lowest_index;
   mshr_index_t               pick_index;
   logic                      pick_any;
   logic                      pick_load;
@@ -230,35 +240,52 @@ module rz_l2_mshr
   assign join_push = join_i && filled_q[join_index_i] &&
       (!queued_q[join_index_i] || (head_pop && (head_q == join_index_i)));
 
-  rz_rr_arb #(
-      .N(NumMshr)
-  ) u_ready_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ready_q),
-      .advance_i    (pick_load),
-      .grant_o      (unused_pick_grant),
-      .grant_idx_o  (pick_index),
-      .grant_valid_o(pick_any)
-  );
+  // Lowest set bit, as a tree of six levels
+  function automatic logic [MshrIdW:0] first_set(logic [NumMshr-1:0] bits);
+    logic        node_valid[2*NumMshr];
+    mshr_index_t node_index[2*NumMshr];
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      node_valid[NumMshr+i] = bits[i];
+      node_index[NumMshr+i] = MshrIdW'(i);
+    end
+    for (int unsigned n = NumMshr - 1; n >= 1; n--) begin
+      node_valid[n] = node_valid[2*n] || node_valid[2*n+1];
+      node_index[n] = node_valid[2*n] ? node_index[2*n] : node_index[2*n+1];
+    end
+    node_valid[0] = 1'b0;
+    node_index[0] = '0;
+    return {node_valid[1], node_index[1]};
+  endfunction
 
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      ready_above[i] = ready_q[i] && (MshrIdW'(i) >= pick_pointer_q);
+    end
+  end
+
+  assign {above_any, above_index} = first_set(ready_above);
+  assign {lowest_any, lowest_index} = first_set(ready_q);
+  assign pick_any = lowest_any;
+  assign pick_index = above_any ? above_index : lowest_index;
   assign pick_load = pick_any && !pick_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q      <= '0;
-      pick_valid_q <= 1'b0;
-      pick_q       <= '0;
-      head_valid_q <= 1'b0;
-      head_q       <= '0;
+      ready_q        <= '0;
+      pick_valid_q   <= 1'b0;
+      pick_q         <= '0;
+      pick_pointer_q <= '0;
+      head_valid_q   <= 1'b0;
+      head_q         <= '0;
     end else begin
       if (fill_push) ready_q[fill_index_i] <= 1'b1;
       if (join_push) ready_q[join_index_i] <= 1'b1;
       if (pick_load) ready_q[pick_index] <= 1'b0;
 
       if (pick_load) begin
-        pick_valid_q <= 1'b1;
-        pick_q       <= pick_index;
+        pick_valid_q   <= 1'b1;
+        pick_q         <= pick_index;
+        pick_pointer_q <= pick_index + 1'b1;
       end else if (head_load) begin
         pick_valid_q <= 1'b0;
       end

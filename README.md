@@ -221,8 +221,10 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
 
 - The L2 bank's MSHR file has not been through `make synth` since its
   replay FIFO became a ready set with a registered pick, so its row in the
-  synthesis notes (+9.3 ps) is for the FIFO. An unregistered pick of the same
-  set missed 2.5 ns by 509 ps in review.
+  synthesis notes (+9.3 ps) is for the FIFO. A run of `syn/synth.sh` on the
+  MSHR file alone, on a copy with every port budgeted flop to flop, gave
+  +240.6 ps on its worst flop-to-flop path. Its port paths are only timed
+  inside the bank.
 - `bash .ci/run` misses its aim of ten minutes on 8 cores by a few seconds.
   The last run on a clean clone of this tree took 603 s: builds, lint and
   elab side by side 367 s, then tests (236 s) and mutants (219 s) side by
