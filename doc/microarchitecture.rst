@@ -255,24 +255,24 @@ for a one-target MSHR, finds the MSHR freed by the install, takes the line
 state from the D bypass and reads the array one cycle after the install
 wrote it.
 
-Filled MSHRs wait in a ready set, one bit per MSHR. A round-robin pick
-chooses one ready MSHR a cycle ahead into a pick register, and a head
-register takes the pick when it is free and issues the waiting targets of
-its MSHR in order, one per cycle, as a FIFO head would. The pick is the
-lowest ready MSHR at or above a pointer, or else the lowest ready MSHR, and
-the pointer then moves one past it. It is built as two find-first trees of
-six levels rather than with ``rz_rr_arb``, whose two 64-bit carry chains
-took most of the cycle. We register the pick because a pick and the head's
-last-issue compare do not fit into one 2.5 ns cycle together. The head leaves T one free cycle after
-the last target of each MSHR, so walk visits and reserved-lane drain lines
-are never locked out by a long run of replays. With all 64 MSHRs ready and
-four targets each, a drain line waits for T at most six cycles
-(``drain_wait``). A join into a filled MSHR that is not queued, or that is
-just leaving the head, sets its ready bit again. A last beat and such a join
-can land in the same cycle, which is why a set replaced the FIFO. Replays of
-different lines no longer follow the fill order, which nothing relies on,
-and an MSHR still waits behind at most 63 others, so the bound on a walk's
-wait for one way is unchanged.
+Filled MSHRs wait in a ready set, one bit per MSHR. A round-robin pick chooses
+one ready MSHR a cycle ahead into a pick register, and a head register takes
+the pick when it is free and issues the waiting targets of its MSHR in order,
+one per cycle, as a FIFO head would. The pick is the lowest ready MSHR at or
+above a pointer, or else the lowest ready MSHR, and the pointer then moves one
+past it. It is built as two find-first trees of six levels rather than with
+``rz_rr_arb``, whose two 64-bit carry chains took most of the cycle. We
+register the pick because a pick and the head's last-issue compare do not fit
+into one 2.5 ns cycle together. The head leaves T one free cycle after the
+last target of each MSHR, so walk visits and reserved-lane drain lines are
+never locked out by a long run of replays. With all 64 MSHRs ready and four
+targets each, a drain line waits for T at most six cycles (``drain_wait``). A
+join into a filled MSHR that is not queued, or that is just leaving the head,
+sets its ready bit again. A last beat and such a join can land in the same
+cycle, which is why a set replaced the FIFO. Replays of different lines no
+longer follow the fill order, which nothing relies on, and an MSHR still waits
+behind at most 63 others, so the bound on a walk's wait for one way is
+unchanged.
 
 Two banks share a 256-bit port, so to keep the port busy with 200 cycles of
 memory latency each bank must finish 0.25 lines per cycle. The table gives
@@ -299,8 +299,8 @@ slots, held by a hazard             211     359     430     566
 ==================================  ======  ======  ======  ======
 
 With two slots per line the pipeline has room to spare, and the 64 MSHRs
-become the limit: about 61 entries that are not held for owed CUs, over a
-lifetime of 214 cycles, give 0.28 lines per cycle.
+become the limit. About 61 of them are not held for owed CUs, and over a
+lifetime of 214 cycles they give 0.28 lines per cycle.
 
 L2 data array
 -------------
@@ -324,14 +324,14 @@ fill line   2          64 x 256      one half of the line of each filling
                                      (``rz_ram_1r1w``)
 ==========  =========  ============  =======================================
 
-In D, an access reads both halves of its line's sub-bank, or an install
-writes both halves with the fill line. The write-retire buffer (``rz_l2_retire``) holds up to eight
-merged lines from W, one entry per line, and a second push of a line
-overwrites its entry. An entry is written back, both halves at once, in any
-cycle in which D leaves its sub-bank alone. A read of a line that is in the
-buffer, or is pushed into it in the same cycle, gets the buffered copy instead
-of the RAM data. T holds writers while the buffer and the writers ahead in
-the pipeline could fill it, so a push always finds room.
+In D, an access reads both halves of its line's sub-bank, or an install writes
+both halves with the fill line. The write-retire buffer (``rz_l2_retire``)
+holds up to eight merged lines from W, one entry per line, and a second push
+of a line overwrites its entry. An entry is written back, both halves at once,
+in any cycle in which D leaves its sub-bank alone. A read of a line that is in
+the buffer, or is pushed into it in the same cycle, gets the buffered copy
+instead of the RAM data. T holds writers while the buffer and the writers
+ahead in the pipeline could fill it, so a push always finds room.
 
 When a fill completes a partial line, the bytes that are dirty must survive
 it. We keep a copy of the partial line for that. The allocating read reads

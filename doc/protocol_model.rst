@@ -78,16 +78,17 @@ Pipeline model
 
 ``dv/murphi/rz_promotion_pipe.m`` has one bank and 3 CUs. The bank holds line
 S (sync words A and B) and line D (one slot per CU). One clock rule moves the
-tag, data, execute and write-back stages at once, and the arbitration picks
-an MSHR replay, then a reserved lane, then a normal lane, or nothing. Memory
-returns the fill at any time after the allocation, and the replay of the
-first target completes the line in the data stage (memory data under the
-dirty bytes) before its own access, as the install does in the RTL. The tables are the L2 line state with dirty bits per word and slot,
-one MSHR with a target list of 2 and owed-MSHR bits, a detector set of two
-ways (one in scenario 3), the per-CU command, fresh-drain and eviction-wait
-state, and a promotion buffer of 3 entries. The CUs send scripted requests,
-and each answers a drain command with a drain line (when its WCB holds a
-store) and then drain-done on its reserved lane.
+tag, data, execute and write-back stages at once, and the arbitration picks an
+MSHR replay, then a reserved lane, then a normal lane, or nothing. Memory
+returns the fill at any time after the allocation, and the replay of the first
+target completes the line in the data stage (memory data under the dirty
+bytes) before its own access, as the install does in the RTL. The tables are
+the L2 line state with dirty bits per word and slot, one MSHR with a target
+list of 2 and owed-MSHR bits, a detector set of two ways (one in scenario 3),
+the per-CU command, fresh-drain and eviction-wait state, and a promotion
+buffer of 3 entries. The CUs send scripted requests, and each answers a drain
+command with a drain line (when its WCB holds a store) and then drain-done on
+its reserved lane.
 
 .. list-table::
    :header-rows: 1
@@ -282,7 +283,8 @@ These were open in the plan and the models fix them.
   later stage. The data-stage read and the execute stage both take the line of
   a same-line atomic in write-back. An older same-line plain write or
   allocating read stalls the tag stage. The replay that installs a line
-  completes it in the data stage and stalls nothing behind it. A refused request forwards nothing.
+  completes it in the data stage and stalls nothing behind it. A refused
+  request forwards nothing.
 - An atomic that joins a target list touches the detector only when it
   replays. The promotion buffer entry is allocated in the data stage and
   leaves after write-back.
@@ -291,6 +293,8 @@ What the models leave out
 -------------------------
 
 - System scope, memory ordering on the AXI side, walks and invalidate-all.
+- The bank's ready set and the order of replays of different lines, because
+  the pipeline model has one MSHR, and failed fills.
 - More than one data line, so the WCB has one line and no high-water mark.
   The age drain is a write that may leave at any time.
 - A wavefront waits for each response before its next access, so one
