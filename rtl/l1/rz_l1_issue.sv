@@ -54,8 +54,8 @@ module rz_l1_issue
     input  logic [NumBanks-1:0]    xreq_credit_reserved_i
 );
 
-  localparam int unsigned NormalCountW = $clog2(NormalQueueDepth + 1);
-  localparam int unsigned DrainCountW = $clog2(DrainQueueDepth + 1);
+  localparam int unsigned NormalRestCountW = $clog2(NormalQueueDepth);
+  localparam int unsigned DrainRestCountW = $clog2(DrainQueueDepth);
 
   issue_desc_t           normal_head   [NumBanks];
   logic [NumBanks-1:0]   normal_valid;
@@ -67,40 +67,89 @@ module rz_l1_issue
   logic [NumBanks-1:0]   drain_pop;
   logic [NumBanks-1:0]   write_done_q;
 
-  // Bank queues
+  // Bank queues. The head of each queue sits in a register of its own, so
+  // the bank pick starts at flops and not behind a FIFO read mux. The FIFO
+  // holds what queues behind the head, and a push into an empty queue goes
+  // straight to the head.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue
-    logic [NormalCountW-1:0] unused_normal_count;
-    logic [DrainCountW-1:0]  unused_drain_count;
+    logic [NormalRestCountW-1:0] unused_normal_count;
+    logic [ DrainRestCountW-1:0] unused_drain_count;
+    logic                        normal_load;
+    logic                        normal_rest_push;
+    logic                        normal_rest_valid;
+    issue_desc_t                 normal_rest_head;
+    logic                        normal_head_valid_q;
+    issue_desc_t                 normal_head_q;
+    logic                        drain_push;
+    logic                        drain_load;
+    logic                        drain_rest_push;
+    logic                        drain_rest_valid;
+    logic        [  WcbIdxW-1:0] drain_rest_head;
+    logic                        drain_head_valid_q;
+    logic        [  WcbIdxW-1:0] drain_head_q;
+
+    assign normal_load = !normal_head_valid_q || normal_pop[bank];
+    assign normal_rest_push = normal_push_i[bank] && !(normal_load && !normal_rest_valid);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        normal_head_valid_q <= 1'b0;
+        normal_head_q       <= '0;
+      end else if (normal_load) begin
+        normal_head_valid_q <= normal_rest_valid || normal_push_i[bank];
+        normal_head_q       <= normal_rest_valid ? normal_rest_head : normal_desc_i;
+      end
+    end
 
     rz_fifo #(
         .data_t(issue_desc_t),
-        .Depth (NormalQueueDepth)
+        .Depth (NormalQueueDepth - 1)
     ) u_normal (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(normal_push_i[bank]),
+        .push_valid_i(normal_rest_push),
         .push_ready_o(normal_ready[bank]),
         .push_data_i (normal_desc_i),
-        .pop_valid_o (normal_valid[bank]),
-        .pop_ready_i (normal_pop[bank]),
-        .pop_data_o  (normal_head[bank]),
+        .pop_valid_o (normal_rest_valid),
+        .pop_ready_i (normal_load),
+        .pop_data_o  (normal_rest_head),
         .count_o     (unused_normal_count)
     );
 
+    assign normal_valid[bank] = normal_head_valid_q;
+    assign normal_head[bank]  = normal_head_q;
+
+    assign drain_push = drain_push_i && (drain_bank_i == BankW'(bank));
+    assign drain_load = !drain_head_valid_q || drain_pop[bank];
+    assign drain_rest_push = drain_push && !(drain_load && !drain_rest_valid);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drain_head_valid_q <= 1'b0;
+        drain_head_q       <= '0;
+      end else if (drain_load) begin
+        drain_head_valid_q <= drain_rest_valid || drain_push;
+        drain_head_q       <= drain_rest_valid ? drain_rest_head : drain_idx_i;
+      end
+    end
+
     rz_fifo #(
         .data_t(logic [WcbIdxW-1:0]),
-        .Depth (DrainQueueDepth)
+        .Depth (DrainQueueDepth - 1)
     ) u_drain (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(drain_push_i && (drain_bank_i == BankW'(bank))),
+        .push_valid_i(drain_rest_push),
         .push_ready_o(drain_ready[bank]),
         .push_data_i (drain_idx_i),
-        .pop_valid_o (drain_valid[bank]),
-        .pop_ready_i (drain_pop[bank]),
-        .pop_data_o  (drain_head[bank]),
+        .pop_valid_o (drain_rest_valid),
+        .pop_ready_i (drain_load),
+        .pop_data_o  (drain_rest_head),
         .count_o     (unused_drain_count)
     );
+
+    assign drain_valid[bank] = drain_head_valid_q;
+    assign drain_head[bank]  = drain_head_q;
   end
 
   // Credits
@@ -333,6 +382,14 @@ module rz_l1_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       winner_valid && (send_drain_reserved[winner] || send_drain_normal[winner]) |->
       wcb_drain_i[drain_head[winner]]);
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue_assert
+    normal_behind_head_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_queue[bank].normal_rest_valid |-> g_queue[bank].normal_head_valid_q);
+    drain_behind_head_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_queue[bank].drain_rest_valid |-> g_queue[bank].drain_head_valid_q);
+  end
   descriptor_nonempty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       normal_push_i != '0 |-> normal_desc_i.write_valid || normal_desc_i.req_valid);
