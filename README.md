@@ -222,8 +222,10 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
 - `promo_drain_normal_lane` is marked known. At 4x2 with seed 1 it met its
   case in 15 of 24 rounds (8 snapshot and 7 other-line rounds) but in no
   given-up round, which it requires, and it found no data or model error.
-  Since fill beats left the bank pipeline, the bank's MSHRs turn over faster
-  and the releaser's load is no longer refused when its line is given up.
+  The test was written on a tree whose bank still took fill beats in its
+  pipeline. The likely reason is that the bank's MSHRs now turn over
+  faster, so the releaser's load is no longer refused when its line would be
+  given up, but that has not been checked.
 - The L2 bank's MSHR file has not been through `make synth` since its
   replay FIFO became a ready set with a registered pick, so its row in the
   synthesis notes (+9.3 ps) is for the FIFO. A run of `syn/synth.sh` on the
