@@ -222,6 +222,8 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
 - `promo_drain_normal_lane` is marked known. At 4x2 with seed 1 it met its
   case in 15 of 24 rounds (8 snapshot and 7 other-line rounds) but in no
   given-up round, which it requires, and it found no data or model error.
+  At 16x8 it passes (22 of 24 rounds, 9 of them with the load still
+  refused at the drain).
   The test was written on a tree whose bank still took fill beats in its
   pipeline. The likely reason is that the bank's MSHRs now turn over
   faster, so the releaser's load is no longer refused when its line would be
