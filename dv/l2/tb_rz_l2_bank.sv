@@ -930,8 +930,8 @@ module tb_rz_l2_bank;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.dec_merge) merges++;
-      if (dut.d_fill_install && dut.fill_merge) merge_fills++;
-      if (dut.u_data.fill_i && (dut.u_data.u_retire.access_match != '0)) retire_fills++;
+      if (dut.d_install && dut.d_install_merge) merge_fills++;
+      if (dut.u_data.install_i && (dut.u_data.u_retire.access_match != '0)) retire_fills++;
     end
   end
 
@@ -945,13 +945,13 @@ module tb_rz_l2_bank;
   always @(posedge clk) begin
     if (rst_n) begin
       if (merges - merge_fills > merge_peak) merge_peak = merges - merge_fills;
-      if (dut.d_fill) begin
-        if (dut.fill_merge && dut.d_fill_last &&
-            !(last_fill_first && (last_fill_mshr == dut.d_mshr))) begin
+      if (dut.beat_valid) begin
+        if (dut.fill_merge && dut.beat_last &&
+            !(last_fill_first && (last_fill_mshr == dut.beat_mshr))) begin
           merge_interleaved++;
         end
-        last_fill_mshr  = dut.d_mshr;
-        last_fill_first = !dut.d_fill_last;
+        last_fill_mshr  = dut.beat_mshr;
+        last_fill_first = !dut.beat_last;
       end
     end
   end
@@ -1520,7 +1520,17 @@ module tb_rz_l2_bank;
     random_traffic(60, 24, 6, 1'b0);
     repeat (700) @(posedge clk);
     reset_bank(3);
-    // Dirty data in the bank is lost, and outstanding reads die with it
+    forget_bank();
+    // First cycle out of reset
+    read(0, make_line(3, 3));
+    random_traffic(60, 24, 6, 1'b0);
+    run_until_idle("reset", 1000000);
+    read_back("reset");
+  endtask
+
+  // Dirty data in the bank is lost in a reset, and outstanding reads die
+  // with it
+  task automatic forget_bank();
     for (int unsigned q = 0; q < Queues; q++) begin
       pending[q].delete();
       in_pipe[q] = 1'b0;
@@ -1543,11 +1553,6 @@ module tb_rz_l2_bank;
     stale_cus.delete();
     gold.delete();
     foreach (mem[line]) gold[line] = mem[line];
-    // First cycle out of reset
-    read(0, make_line(3, 3));
-    random_traffic(60, 24, 6, 1'b0);
-    run_until_idle("reset", 1000000);
-    read_back("reset");
   endtask
 
   // Wait for one response, with a watchdog
@@ -2556,6 +2561,462 @@ module tb_rz_l2_bank;
     read_back("retire_forward");
   endtask
 
+  // A reset between the two beats of a fill. The first beat is in the fill
+  // line of MSHR 0 when the reset comes, and memory changes the line behind
+  // the bank. In the first cycle out of reset CU 0 reads the same line, which
+  // takes MSHR 0 again, so a stale first half would be answered.
+  task automatic test_fill_reset();
+    line_t           line;
+    line_t           other;
+    int unsigned     first_beats;
+    longint unsigned start;
+    line = make_line(31, 9);
+    other = make_line(32, 9);
+    lat_min = 20;
+    lat_max = 20;
+    read(0, line);
+    start = cycle;
+    while (!(fill_valid && !fill.last && fill.mshr == '0)) begin
+      @(posedge clk);
+      if (cycle - start > 2000) begin
+        fail("fill_reset: no first beat");
+        return;
+      end
+    end
+    hold_fills = 1'b1;
+    first_beats = 0;
+    repeat (3) begin
+      @(posedge clk);
+      if (dut.beat_valid && !dut.beat_last && (dut.beat_mshr == '0)) first_beats++;
+    end
+    if (dut.u_mshr.filled_q[0]) fail("fill_reset: the last beat landed before the reset");
+    reset_bank(2);
+    forget_bank();
+    hold_fills = 1'b0;
+    external_write(line, 0, 64'h5a5a_0000_1111_2222);
+    external_write(line, 40, 64'h0123_4567_89ab_cdef);
+    gold[line] = mem[line];
+    read(0, line);
+    read(2, line);
+    run_until_idle("fill_reset");
+    read(1, other);
+    run_until_idle("fill_reset other line");
+    read_back("fill_reset");
+    if (first_beats != 1) fail($sformatf("fill_reset: %0d first beats before the reset", first_beats));
+  endtask
+
+  // Read misses with few response credits, so installs wait in T for room in
+  // the response queue. The checker sees every response exactly once.
+  longint unsigned install_held = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_tag_stage.t_valid_q && dut.u_tag_stage.t_install_q &&
+        !dut.u_tag_stage.t_advance) begin
+      install_held++;
+    end
+  end
+
+  task automatic test_install_room();
+    credit_pct = 10;
+    lat_min = 4;
+    lat_max = 60;
+    for (int unsigned n = 0; n < 24; n++) begin
+      for (int unsigned cu = 0; cu < NumCu; cu++) begin
+        read(cu, make_line(3000 + n * NumCu + cu, (n * 7 + cu) % 64));
+        if (n % 3 == 0) read((cu + 1) % NumCu, make_line(3000 + n * NumCu + cu, (n * 7 + cu) % 64));
+      end
+    end
+    run_until_idle("install_room");
+    $display("INFO install_room: installs held in T for %0d cycles", install_held);
+    if (install_held == 0) fail("install_room: no install waited for response room");
+    credit_pct = 100;
+    read_back("install_room");
+  endtask
+
+  // A last fill beat and a join into another, filled MSHR in one cycle. CUs
+  // 0 to 7 stream read misses, and CUs 8 to 15 read, write or add to lines
+  // the stream missed a little earlier. With few response credits the filled
+  // MSHRs wait long to replay, so those accesses join filled MSHRs while the
+  // fills of newer lines keep landing.
+  longint unsigned beat_join_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_mshr.fill_push && dut.u_mshr.join_push) beat_join_cycles++;
+  end
+
+  task automatic test_beat_join();
+    line_t       line;
+    int unsigned next;
+    int unsigned lag;
+    credit_pct = 30;
+    lat_min = 20;
+    lat_max = 40;
+    next = 0;
+    for (int unsigned n = 0; n < 3000; n++) begin
+      for (int unsigned cu = 0; cu < NumCu / 2; cu++) begin
+        if (pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) begin
+          read(cu, make_line(4000 + next, next % 64));
+          next++;
+        end
+      end
+      for (int unsigned cu = NumCu / 2; cu < NumCu; cu++) begin
+        if (next > 16 && pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) begin
+          lag = 2 + $urandom_range(10);
+          line = make_line(4000 + next - lag, (next - lag) % 64);
+          case ($urandom_range(3))
+            0: write(cu, line, random_mask(), random_data());
+            1: atomic(cu, line, 8 * $urandom_range(7), RZ_AMO_ADD, 1'b1, 64'd3);
+            default: read(cu, line);
+          endcase
+        end
+      end
+      @(posedge clk);
+    end
+    run_until_idle("beat_join");
+    $display("INFO beat_join: %0d cycles with a last beat and a join to a filled MSHR",
+             beat_join_cycles);
+    if (beat_join_cycles == 0) fail("beat_join: no last beat met a join in one cycle");
+    credit_pct = 100;
+    read_back("beat_join");
+  endtask
+
+  // A drain line on the reserved lane while 64 MSHRs with four targets each
+  // replay back to back. The head leaves T free for one cycle after each
+  // MSHR, so the drain waits at most for the four replays of one MSHR, that
+  // free cycle and the cycle in which it is offered.
+  localparam int unsigned DrainWaitBound = rz_l2_pkg::L2Targets + 2;
+
+  task automatic test_drain_wait();
+    longint unsigned offered;
+    longint unsigned waited;
+    longint unsigned worst;
+    int unsigned     queue;
+    int unsigned     measured;
+    line_t           drain_line;
+    hold_fills = 1'b1;
+    lat_min = 1;
+    lat_max = 1;
+    for (int unsigned n = 0; n < NumMshr; n++) begin
+      for (int unsigned k = 0; k < rz_l2_pkg::L2Targets; k++) begin
+        read((n * rz_l2_pkg::L2Targets + k) % NumCu, make_line(5000 + n, n));
+      end
+    end
+    while ($countones(dut.u_mshr.valid_q) < NumMshr || !idle_heads()) @(posedge clk);
+    repeat (20) @(posedge clk);
+    hold_fills = 1'b0;
+    // Wait for the first installs, then offer drain lines one after another
+    while (dut.u_mshr.queued_q == '0) @(posedge clk);
+    worst = 0;
+    measured = 0;
+    queue = queue_of(NumCu - 1, RZ_LANE_RESERVED);
+    for (int unsigned n = 0; n < 24; n++) begin
+      drain_line = make_line(5200 + n, n);
+      write(NumCu - 1, drain_line, random_mask(), random_data(), 1'b1);
+      offered = cycle;
+      while (!in_pipe[queue]) @(posedge clk);
+      waited = accept_cycle[queue] - offered;
+      if (waited > worst) worst = waited;
+      measured++;
+      while (pending[queue].size() != 0) @(posedge clk);
+      if (dut.u_mshr.queued_q == '0) break;
+    end
+    run_until_idle("drain_wait");
+    $display("INFO drain_wait: %0d drain lines during the replays waited at most %0d cycles for T",
+             measured, worst);
+    $display("INFO drain_wait: bound %0d cycles", DrainWaitBound);
+    if (measured < 8) fail($sformatf("drain_wait: only %0d drain lines met the replays", measured));
+    if (worst > DrainWaitBound) begin
+      fail($sformatf("drain_wait: a drain line waited %0d cycles, above %0d", worst,
+                     DrainWaitBound));
+    end
+    read_back("drain_wait");
+  endtask
+
+  function automatic bit idle_heads();
+    for (int unsigned q = 0; q < Queues; q++) begin
+      if (pending[q].size() != 0 || in_pipe[q]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A write and an atomic to the line of a one-target MSHR, the first of them
+  // entering T in the cycle that the install is in D. The MSHR is freed by
+  // the install, so the write hits the line through the D-stage bypass and
+  // reads the array one cycle after the install wrote it.
+  longint unsigned behind_install = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.d_install && dut.replay_free && dut.u_tag_stage.t_valid_q &&
+        (dut.u_tag_stage.t_src_q == rz_l2_pkg::L2_SRC_XREQ) &&
+        (dut.t_line == dut.d_line) && (dut.t_req.kind != RZ_XREQ_READ)) begin
+      behind_install++;
+    end
+  end
+
+  task automatic test_install_atomic();
+    line_t           line;
+    longint unsigned start;
+    lat_min = 30;
+    lat_max = 30;
+    for (int unsigned n = 0; n < 16; n++) begin
+      line = make_line(6000 + n, (5 * n) % 64);
+      read(0, line);
+      start = cycle;
+      while (!(dut.replay_valid && (dut.replay_slot == '0) &&
+               (dut.u_mshr.line_q[dut.replay_index] == line))) begin
+        @(posedge clk);
+        if (cycle - start > 2000) begin
+          fail("install_atomic: no replay of the read");
+          return;
+        end
+      end
+      write(1 + n % 4, line, random_mask(), random_data());
+      atomic(5 + n % 4, line, 8 * (n % 8), RZ_AMO_ADD, 1'b1, 64'd1 + n);
+      run_until_idle("install_atomic");
+    end
+    $display("INFO install_atomic: %0d writes or atomics entered T behind a freeing install",
+             behind_install);
+    if (behind_install == 0) fail("install_atomic: no access entered T in the install cycle");
+    read_back("install_atomic");
+  endtask
+
+  // Read-miss streams from every CU over a footprint far beyond the bank,
+  // with a fixed memory latency. We account each D-stage slot, and follow
+  // every MSHR from allocation through its memory read and fill beats (as
+  // they are written into the fill line) to the replay that frees it. The second half stores to 30% of the lines a
+  // CU read a few reads earlier, so evictions carry dirty victims.
+  localparam int unsigned StreamLatency = 200;
+  localparam int unsigned StreamWarm = 1500;
+  localparam int unsigned StreamWindow = 8000;
+  localparam int unsigned StreamDepth = 4;
+  localparam int unsigned StoreLag = 8;
+  // Lines per cycle that one bank must finish to keep half a 256-bit port busy
+  localparam real StreamTarget = 0.25;
+
+  typedef enum int unsigned {
+    SlotHeadMiss,
+    SlotHeadJoin,
+    SlotHeadHit,
+    SlotRefused,
+    SlotRetryRoom,
+    SlotRetryOther,
+    SlotReplayFirst,
+    SlotReplayJoined,
+    SlotWalk,
+    SlotHeld,
+    SlotEmpty,
+    SlotKinds
+  } slot_e;
+
+  bit              stream_measure = 1'b0;
+  longint unsigned slot_count   [SlotKinds];
+  bit              t_held_before = 1'b0;
+  longint unsigned stream_cycles = 0;
+  longint unsigned inflight_sum = 0;
+  longint unsigned lines_done = 0;
+  longint unsigned lifetime_sum = 0;
+  longint unsigned queue_sum = 0;
+  longint unsigned memory_sum = 0;
+  longint unsigned beats_sum = 0;
+  longint unsigned replay_sum = 0;
+  longint unsigned lifetime_max = 0;
+  longint unsigned lifetimes_counted = 0;
+  longint unsigned replay_stall = 0;
+  longint unsigned replay_gap = 0;
+  longint unsigned ready_sum = 0;
+  longint unsigned granted_sum = 0;
+  longint unsigned wbs_at_start = 0;
+  longint unsigned beats_seen = 0;
+  longint unsigned installs_seen = 0;
+  longint unsigned mshr_alloc_at[NumMshr];
+  longint unsigned mshr_read_at [NumMshr];
+  longint unsigned mshr_first_at[NumMshr];
+  longint unsigned mshr_last_at [NumMshr];
+  bit              mshr_seen    [NumMshr];
+
+  always @(posedge clk) begin
+    slot_e slot;
+    if (rst_n) begin
+      // D-stage slot
+      slot = SlotEmpty;
+      if (!dut.d_valid) begin
+        slot = t_held_before ? SlotHeld : SlotEmpty;
+      end else begin
+        unique case (dut.d_src)
+          rz_l2_pkg::L2_SRC_REPLAY: slot = (dut.d_slot == '0) ? SlotReplayFirst : SlotReplayJoined;
+          rz_l2_pkg::L2_SRC_WALK, rz_l2_pkg::L2_SRC_FINISH: slot = SlotWalk;
+          default: begin
+            if (dut.d_retry) slot = SlotRetryRoom;
+            else if (dut.dec_refuse) slot = SlotRefused;
+            else if (dut.dec_retry) slot = SlotRetryOther;
+            else if (dut.dec_alloc) slot = SlotHeadMiss;
+            else if (dut.dec_join) slot = SlotHeadJoin;
+            else slot = SlotHeadHit;
+          end
+        endcase
+      end
+      t_held_before = dut.u_tag_stage.t_valid_q && !dut.u_tag_stage.t_advance;
+
+      if (stream_measure) begin
+        stream_cycles++;
+        slot_count[slot]++;
+        inflight_sum += $countones(dut.u_mshr.valid_q);
+        if (dut.replay_valid && !dut.replay_ready) replay_stall++;
+        if ((dut.u_mshr.queued_q != '0) && !dut.replay_valid) replay_gap++;
+        ready_sum += $countones(dut.u_mshr.queued_q);
+        if (dut.beat_valid) beats_seen++;
+        if (dut.d_install) installs_seen++;
+        granted_sum += dut.u_mshr.grant_count;
+      end
+
+      // MSHR life
+      if (dut.dec_alloc) begin
+        mshr_alloc_at[dut.alloc_index] = cycle;
+        mshr_seen[dut.alloc_index] = stream_measure;
+      end
+      if (rd_valid && rd_ready) mshr_read_at[rd.mshr] = cycle;
+      if (dut.beat_valid && !dut.beat_last) mshr_first_at[dut.beat_mshr] = cycle;
+      if (dut.beat_valid && dut.beat_last) mshr_last_at[dut.beat_mshr] = cycle;
+      if (dut.replay_free) begin
+        longint unsigned life;
+        life = cycle - mshr_alloc_at[dut.d_mshr];
+        if (life > lifetime_max) lifetime_max = life;
+        if (stream_measure) lines_done++;
+        if (mshr_seen[dut.d_mshr]) begin
+          lifetimes_counted++;
+          lifetime_sum += life;
+          queue_sum += mshr_read_at[dut.d_mshr] - mshr_alloc_at[dut.d_mshr];
+          memory_sum += mshr_first_at[dut.d_mshr] - mshr_read_at[dut.d_mshr];
+          beats_sum += mshr_last_at[dut.d_mshr] - mshr_first_at[dut.d_mshr];
+          replay_sum += cycle - mshr_last_at[dut.d_mshr];
+        end
+        mshr_seen[dut.d_mshr] = 1'b0;
+      end
+    end
+  end
+
+  bit stream_feed = 1'b0;
+  int unsigned stream_next = 0;
+  int unsigned stream_cus = NumCu;
+
+  task automatic feed_misses(int unsigned store_pct);
+    line_t recent[NumCu][$];
+    line_t line;
+    int unsigned q;
+    while (stream_feed) begin
+      for (int unsigned cu = 0; cu < stream_cus; cu++) begin
+        q = queue_of(cu, RZ_LANE_NORMAL);
+        if (pending[q].size() < StreamDepth) begin
+          if (recent[cu].size() > StoreLag && $urandom_range(99) < store_pct) begin
+            write(cu, recent[cu][0], random_mask(), random_data());
+          end else begin
+            // Consecutive lines walk the sets, so every set sees new tags
+            line = make_line(20000 + stream_next / 64, stream_next % 64);
+            stream_next++;
+            read(cu, line);
+            recent[cu].push_back(line);
+            if (recent[cu].size() > StoreLag + 1) void'(recent[cu].pop_front());
+          end
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic miss_stream_phase(string name, int unsigned store_pct);
+    real rate;
+    real inflight;
+    real lifetime;
+    real little;
+    foreach (slot_count[s]) slot_count[s] = 0;
+    stream_cycles = 0;
+    inflight_sum = 0;
+    lines_done = 0;
+    lifetime_sum = 0;
+    queue_sum = 0;
+    memory_sum = 0;
+    beats_sum = 0;
+    replay_sum = 0;
+    lifetimes_counted = 0;
+    replay_stall = 0;
+    replay_gap = 0;
+    ready_sum = 0;
+    granted_sum = 0;
+    beats_seen = 0;
+    installs_seen = 0;
+
+    stream_feed = 1'b1;
+    fork
+      feed_misses(store_pct);
+    join_none
+    repeat (StreamWarm) @(posedge clk);
+    wbs_at_start = mem_wbs;
+    stream_measure = 1'b1;
+    repeat (StreamWindow) @(posedge clk);
+    stream_measure = 1'b0;
+    stream_feed = 1'b0;
+    run_until_idle(name);
+
+    rate = real'(lines_done) / real'(stream_cycles);
+    inflight = real'(inflight_sum) / real'(stream_cycles);
+    lifetime = lifetimes_counted ? real'(lifetime_sum) / real'(lifetimes_counted) : 0.0;
+    $display("INFO %s: %0d lines in %0d cycles, %.3f lines per cycle (target %.2f)", name,
+             lines_done, stream_cycles, rate, StreamTarget);
+    $display("INFO %s: %.1f MSHRs in flight, lifetime %.1f cycles over %0d lines", name, inflight,
+             lifetime, lifetimes_counted);
+    if (lifetimes_counted != 0) begin
+      $display("INFO %s: lifetime split: to read %.1f, memory %.1f, beats %.1f, replay %.1f", name,
+               real'(queue_sum) / real'(lifetimes_counted),
+               real'(memory_sum) / real'(lifetimes_counted),
+               real'(beats_sum) / real'(lifetimes_counted),
+               real'(replay_sum) / real'(lifetimes_counted));
+    end
+    $display("INFO %s: %0d write-backs, replay waited on T in %0d cycles", name,
+             mem_wbs - wbs_at_start, replay_stall);
+    $display("INFO %s: %.1f MSHRs queued to replay, none offered in %0d of those cycles", name,
+             real'(ready_sum) / real'(stream_cycles), replay_gap);
+    $display("INFO %s: %.1f MSHRs free and held for owed CUs", name,
+             real'(granted_sum) / real'(stream_cycles));
+    $display("INFO %s: slots head miss %0d, head join %0d, head hit %0d, refused %0d", name,
+             slot_count[SlotHeadMiss], slot_count[SlotHeadJoin], slot_count[SlotHeadHit],
+             slot_count[SlotRefused]);
+    $display("INFO %s: slots retry for response room %0d, other retry %0d", name,
+             slot_count[SlotRetryRoom], slot_count[SlotRetryOther]);
+    $display("INFO %s: %0d fill beats beside the pipeline, %0d installs", name, beats_seen,
+             installs_seen);
+    $display("INFO %s: slots replay first %0d, replay joined %0d, walk %0d, held %0d, empty %0d",
+             name, slot_count[SlotReplayFirst], slot_count[SlotReplayJoined], slot_count[SlotWalk],
+             slot_count[SlotHeld], slot_count[SlotEmpty]);
+    if (rate < StreamTarget) begin
+      fail($sformatf("%s: %.3f lines per cycle is below the %.2f the port needs", name, rate,
+                     StreamTarget));
+    end
+
+    // The measurement must add up: every cycle has one slot, and the
+    // in-flight mean agrees with rate times lifetime (Little's law).
+    if (slot_count.sum() != stream_cycles) fail($sformatf("%s: slots do not add up", name));
+    if (lines_done == 0 || lifetimes_counted == 0) begin
+      fail($sformatf("%s: no line finished in the window", name));
+    end else begin
+      little = rate * lifetime;
+      if (little < 0.85 * inflight || little > 1.15 * inflight) begin
+        fail($sformatf("%s: %.1f MSHRs in flight against %.1f from rate and lifetime", name,
+                       inflight, little));
+      end
+    end
+    if (lifetime_max > WayWaitBound) begin
+      fail($sformatf("%s: an MSHR lived %0d cycles, above %0d", name, lifetime_max, WayWaitBound));
+    end
+  endtask
+
+  task automatic test_miss_stream();
+    if (!$value$plusargs("stream_cus=%d", stream_cus)) stream_cus = NumCu;
+    lat_min = StreamLatency;
+    lat_max = StreamLatency;
+    miss_stream_phase("miss_stream reads", 0);
+    miss_stream_phase("miss_stream 30% stores", 30);
+  endtask
+
   // Main
   string test_name;
 
@@ -2617,6 +3078,12 @@ module tb_rz_l2_bank;
       "plru_reuse": fork test_plru_reuse(); join
       "walk_way_reuse": fork test_walk_way_reuse(); join
       "retire_forward": fork test_retire_forward(); join
+      "miss_stream": fork test_miss_stream(); join
+      "fill_reset": fork test_fill_reset(); join
+      "install_room": fork test_install_room(); join
+      "beat_join": fork test_beat_join(); join
+      "drain_wait": fork test_drain_wait(); join
+      "install_atomic": fork test_install_atomic(); join
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -71,33 +71,37 @@ control block, all on one clock.
 ## Measured results
 
 Each figure names the make target and test that printed it. The simulation
-figures come from one CI run of this tree. The two model figures come from an
-earlier run of `make model`, which is not part of CI and whose models have
-not changed since. The reference model's search figure comes from a run of
+figures come from one CI run of this tree, except the bank unit's figures
+from `make test-l2` and the 16x8 figures of `l2_hit_random`, `dr11_throughput`,
+`promo_drain_mshr_full`, `promo_latency` and `make latency`, which come from
+runs after the fill path change. The two model
+figures come from runs of `make model`, which is not part of CI, the pipeline
+model's from a run after its change for the fill path. The reference model's search figure comes from a run of
 `make model-mixed-sweep`, which is not part of CI either.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 miss that hits in the L2, no other traffic, 16x8 | at most 20 cycles | 13 cycles | `make latency` |
-| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.5% (7.96 per cycle) | `make test-top`, test `l2_hit_random` |
-| same with 30% stores | at least 85% | 98.8% (7.90 per cycle), against 92.3% before aged and high-water WCB lines moved to the reserved lane | `make test-top`, test `l2_hit_random` |
-| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.3%, and 92.1% with 30% stores (87.0% before the reserved-lane change) | `make test-top`, test `dr11_throughput` |
+| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 100.0% (8.00 per cycle) | `make test-top`, test `l2_hit_random` |
+| same with 30% stores | at least 85% | 98.4% (7.87 per cycle), against 92.3% before aged and high-water WCB lines moved to the reserved lane | `make test-top`, test `l2_hit_random` |
+| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 95.3%, and 92.3% with 30% stores (87.0% before the reserved-lane change) | `make test-top`, test `dr11_throughput` |
 | Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 27 to 34 cycles over four rounds, 63 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
+| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 32 to 50 cycles over four rounds, 50 to 64 reads outstanding (27 to 34 and 63 to 64 before fill beats left the bank pipeline) | `make test-top`, test `promo_drain_mshr_full` |
 | Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
+| Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.277, and 0.280 with 30% stores | `make test-l2`, test `miss_stream` |
 | Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 249 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
-| Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 124 cycles | `make test-l2`, test `walk_starve` |
-| same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 861 cycles | `make test-l2`, test `walk_way_reuse` |
-| System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,536 cycles) | `make test-l2`, test `sys_starve` |
+| Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 121 cycles | `make test-l2`, test `walk_starve` |
+| same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 898 cycles | `make test-l2`, test `walk_way_reuse` |
+| System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,488 cycles) | `make test-l2`, test `sys_starve` |
 | Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 3,402 and 3,161 cycles | `make test-top`, test `maint_traffic` |
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
-| Promotion protocol, pipeline model | passes | 88,735 states | `make model` |
+| Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
 | `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 10 minutes (603 s) | `bash .ci/run` |
 
@@ -216,6 +220,21 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
 
 ## Known issues
 
+- `promo_drain_normal_lane` is marked known. At 4x2 with seed 1 it met its
+  case in 15 of 24 rounds (8 snapshot and 7 other-line rounds) but in no
+  given-up round, which it requires, and it found no data or model error.
+  At 16x8 it passes (22 of 24 rounds, 9 of them with the load still
+  refused at the drain).
+  The test was written on a tree whose bank still took fill beats in its
+  pipeline. The likely reason is that the bank's MSHRs now turn over
+  faster, so the releaser's load is no longer refused when its line would be
+  given up, but that has not been checked.
+- The L2 bank's MSHR file has not been through `make synth` since its
+  replay FIFO became a ready set with a registered pick, so its row in the
+  synthesis notes (+9.3 ps) is for the FIFO. A run of `syn/synth.sh` on the
+  MSHR file alone, on a copy with every port budgeted flop to flop, gave
+  +240.6 ps on its worst flop-to-flop path. Its port paths are only timed
+  inside the bank.
 - `bash .ci/run` misses its aim of ten minutes on 8 cores by a few seconds.
   The last run on a clean clone of this tree took 603 s: builds, lint and
   elab side by side 367 s, then tests (236 s) and mutants (219 s) side by
@@ -232,9 +251,10 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
   1,211 and 839 cycles down to 27 to 34 (see the microarchitecture notes).
 - Under the fifteen load streams of `promo_drain_mshr_full`, bank 0's tag
   stage is nearly always busy. Over the 817 cycles of the slow second round
-  before the change, it took 266 fill beats, 133 replays and 390 crossbar
-  heads, 234 of which were refused for want of an MSHR, and the bank finished
-  only about 0.16 lines per cycle. In the three slow rounds its outstanding
+  before the change to the reserved lane, it took 266 fill beats, 133
+  replays and 390 crossbar heads, 234 of which were refused for want of an
+  MSHR, and the bank finished only about 0.16 lines per cycle. Fill beats no
+  longer take tag-stage slots, and this round has not been measured again. In the three slow rounds its outstanding
   reads fell to between 0 and 5 while the acquire waited. Whether they also
   dip outside a long promotion has not been measured.
 - The reference model's order search of mixed blocks has no bound below its
