@@ -103,8 +103,8 @@ copy that no longer changes the line fails the run.
      - abc bmc3
    * - ``det``
      - 2 CUs, 1 bank, 8 entries, 1 sync slot, two words
-     - unbounded
-     - abc pdr
+     - bounded, depth 18
+     - abc bmc3
    * - ``mem``
      - 2 banks, write-back queue of 2, MSHRs 0 to 3
      - bounded, depth 12
@@ -123,7 +123,11 @@ mshr 40 s, tags 35 s). The bounded depths are what fits the CI budget of
 about ten minutes. At these sizes a step costs two to three times the one
 before it. We also ran abc pdr on the MSHR, tag and memory port harnesses
 for about ten minutes each, and none of them converged, so those three stay
-bounded.
+bounded. The detector set was proved unbounded with abc pdr in 56 s before
+the detector's evict mask and promotion buffer writes were reworked for
+timing. On the reworked detector pdr did not finish within 480 s, so the set
+now runs as a bounded check to depth 18 (26 s) and says nothing about
+runs longer than that.
 
 Harnesses
 ---------

@@ -8,7 +8,7 @@ FORMAL_SETS := xbar mshr tags det mem
 FORMAL_TASK_xbar := prove
 FORMAL_TASK_mshr := bmc
 FORMAL_TASK_tags := bmc
-FORMAL_TASK_det := prove
+FORMAL_TASK_det := bmc
 FORMAL_TASK_mem := bmc
 
 FORMAL_SIZE_xbar := 2 CUs, 2 banks, crosspoint depth 2

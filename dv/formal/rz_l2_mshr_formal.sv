@@ -49,13 +49,12 @@ module rz_l2_mshr_formal
   logic [   MshrIdW-1:0] replay_done_index;
   logic [   L2SlotW-1:0] replay_done_slot;
 
-  logic [ LineAddrW-1:0] unused_fill_line;
-  logic [    L2WayW-1:0] unused_fill_way;
-  logic                  unused_fill_failed;
   logic                  unused_fill_merge;
   logic [ LineBytes-1:0] unused_fill_keep;
   logic [    L2WayW-1:0] unused_replay_way;
   logic                  unused_replay_err;
+  logic                  unused_replay_install;
+  logic                  unused_replay_merge;
   logic [ LineAddrW-1:0] unused_rd_line;
 
   assign alloc = d_alloc_i;
@@ -94,13 +93,10 @@ module rz_l2_mshr_formal
       .replay_done_slot_i (replay_done_slot),
       .replay_free_o      (replay_free),
       .fill_query_index_i (fill_index_i),
-      .fill_query_line_o  (unused_fill_line),
-      .fill_query_way_o   (unused_fill_way),
       .fill_i             (fill_i),
       .fill_index_i       (fill_index_i),
       .fill_last_i        (fill_last_i),
       .fill_err_i         (fill_err_i),
-      .fill_failed_o      (unused_fill_failed),
       .fill_merge_o       (unused_fill_merge),
       .fill_keep_o        (unused_fill_keep),
       .keep_write_i       (1'b0),
@@ -112,6 +108,8 @@ module rz_l2_mshr_formal
       .replay_slot_o      (replay_slot),
       .replay_way_o       (unused_replay_way),
       .replay_err_o       (unused_replay_err),
+      .replay_install_o   (unused_replay_install),
+      .replay_merge_o     (unused_replay_merge),
       .replay_ready_i     (replay_ready_i),
       .rd_valid_o         (rd_valid),
       .rd_ready_i         (rd_ready_i),
