@@ -24,7 +24,7 @@ bind rz_xbar_xpoint rz_cov_xbar_xpoint #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .normal_room   (push_normal_ready),
-    .reserved_room (push_reserved_ready),
+    .reserved_room (!reserved_valid_q),
     .normal_level  (level_normal_o),
     .reserved_level(level_reserved_o)
 );
