@@ -7,14 +7,19 @@ COV_EXCLUSIONS := $(CURDIR)/dv/cov/exclusions.txt
 COV_TARGETS ?= test-top test-l1 test-l2 test-det test-mem test-xbar test-ctrl
 
 # The 16x8 top level is left out, because its build alone takes about 5 GB
-# and six minutes. The crossbar and detector unit builds run at 16 CUs and
-# 8 banks instead.
+# and six minutes. The detector unit build runs at 16 CUs and 8 banks
+# instead. The 16x8 crossbar unit build is left out too, because with its
+# bound properties and coverage points its Verilation and C++ took over 15
+# minutes on one core, and the 2x1 and 4x2 crossbar builds reach the same
+# lines.
 COV_CONFIGS ?= 4x2 2x1
+COV_XBAR_BUILDS ?= 2x1x1 4x2x4
 
 # The tests run again on binaries of their own under build/cov, built with
 # COVERAGE set in a sub-make. Each run writes its own file into runs/.
 COV_MAKE := $(MAKE) --no-print-directory COVERAGE=1 TB_CONFIGS="$(COV_CONFIGS)" \
   L1_BUILD=$(COV_DIR)/l1 L2_BUILD=$(COV_DIR)/l2 DET_DIR=$(COV_DIR)/det XBAR_DIR=$(COV_DIR)/xbar \
+  XBAR_BUILDS="$(COV_XBAR_BUILDS)" \
   MEM_BUILD=$(COV_DIR)/mem CTRL_BUILD=$(COV_DIR)/ctrl TB_BUILD=$(COV_DIR)/tb
 
 ifdef COVERAGE

@@ -9,7 +9,7 @@ import sys
 BAR = 90.0
 UNITS = ["common", "l1", "xbar", "l2", "det", "mem", "ctrl", "top"]
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
+COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 
 
 def parse_points(path):
@@ -251,18 +251,15 @@ def main():
     # Cover points, each named in a bind module under dv/cov
     declared = set()
     for path in sorted((root / "dv" / "cov").glob("*.sv")):
-        for text in path.read_text().splitlines():
-            match = COVER.match(text)
-            if match:
-                declared.add(match.group(1))
-    known = read_known(root / "dv" / "cov" / "known_covers.txt")
-    for cover in known:
-        if cover not in declared:
-            sys.exit(f"FAIL coverage: known cover point {cover} is declared in no bind module")
+        declared.update(COVER.findall(path.read_text()))
     found = {}
     for label, count in covers.items():
         module, _, cover = label.rpartition(".")
         found.setdefault(cover, [module.split("__")[0], 0])[1] += count
+    known = read_known(root / "dv" / "cov" / "known_covers.txt")
+    for cover in known:
+        if cover not in declared:
+            sys.exit(f"FAIL coverage: known cover point {cover} is declared in no bind module")
     print()
     print(f"| {'Cover point':<44} | {'Bind module':<26} | {'Hits':>10} |")
     print(f"|{'-' * 46}|{'-' * 28}|{'-' * 12}|")
