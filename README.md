@@ -34,12 +34,16 @@ control block, all on one clock.
   system-scope atomics.
 - Crossbar: per-pair crosspoint buffers with credits on both networks, a
   reserved lane for drain traffic, round-robin arbitration, two cycles each
-  way.
+  way. A crosspoint keeps only the fields its lane carries, and the normal
+  lane is one entry deep by default (`xbar_depth`), so the buffers hold
+  227,968 bits at 16x8 instead of 448,896.
 - L2 bank: 64 KiB, 16-way, write-back, write-allocate without fetch, byte
   dirty masks with partial lines, four data sub-banks with a write-retire
   buffer, 64 MSHRs with ordered target lists, writes acknowledged on joining a
   list, retry at the crosspoint head with owed MSHRs handed out round-robin,
-  reads of a partial line that merge the fill under the dirty bytes, and an
+  reads of a partial line that merge the fill under the dirty bytes, fill
+  beats written into a per-MSHR fill-line RAM outside the pipeline with the
+  line installed by the replay of its first target, and an
   atomic unit (add, signed and unsigned min and max, exchange,
   compare-and-swap, load and store, 4 and 8 bytes) with same-line forwarding.
 - System scope at the banks: a walk engine in every bank (flush, invalidate)
@@ -55,8 +59,8 @@ control block, all on one clock.
 - Control: APB4 registers for identification, build configuration, WCB
   thresholds, sticky error status with the first error's address and source
   and per-port and per-CU error bits, the interrupt enable, the maintenance
-  command (flush, invalidate-all) that runs beside traffic, and wrapping
-  event counters for promotions, drain commands and evictions of detector
+  command (flush, invalidate-all) that runs beside traffic, and writable,
+  wrapping event counters for promotions, drain commands and evictions of detector
   entries with pending CUs. `sw/rz_scc_regs.h` is the C register header.
 - Scope-mismatch detector, one slice per bank, looked up in the tag stage
   beside the L2 tags: per-half pending, writer and seen masks, eviction wait,
@@ -66,44 +70,52 @@ control block, all on one clock.
 - Verification: a C reference model over DPI that checks the three rules of
   the memory model, a SystemVerilog top-level testbench with an AXI memory
   model of 200 cycles latency, unit testbenches, rumur models of the promotion
-  protocol, and a mutant table.
+  protocol, a mutant table, line, branch and cover-point coverage, and
+  SymbiYosys proofs of five property sets whose concurrent twins run in the
+  unit tests.
 
 ## Measured results
 
 Each figure names the make target and test that printed it. The simulation
-figures come from one CI run of this tree, except the bank unit's figures
-from `make test-l2` and the 16x8 figures of `l2_hit_random`, `dr11_throughput`,
-`promo_drain_mshr_full`, `promo_latency` and `make latency`, which come from
-runs after the fill path change. The two model
-figures come from runs of `make model`, which is not part of CI, the pipeline
-model's from a run after its change for the fill path. The reference model's search figure comes from a run of
+figures come from one run of `bash .ci/run` on a clean clone of this tree.
+The two model figures come from runs of `make model`, which is not part of
+CI, and the reference model's search figure from a run of
 `make model-mixed-sweep`, which is not part of CI either.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L1 miss that hits in the L2, no other traffic, 16x8 | at most 20 cycles | 13 cycles | `make latency` |
-| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 100.0% (8.00 per cycle) | `make test-top`, test `l2_hit_random` |
-| same with 30% stores | at least 85% | 98.4% (7.87 per cycle), against 92.3% before aged and high-water WCB lines moved to the reserved lane | `make test-top`, test `l2_hit_random` |
-| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 95.3%, and 92.3% with 30% stores (87.0% before the reserved-lane change) | `make test-top`, test `dr11_throughput` |
-| Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 79 cycles | `make test-top`, test `promo_latency` |
+| L1 miss that hits in the L2, no other traffic, 2x1 and 4x2 | at most 20 cycles | 13 cycles | `make test-top`, test `latency` |
+| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.4% (7.95 per cycle) | `make test-top`, test `l2_hit_random` |
+| same with 30% stores | at least 85% | 98.0% (7.84 per cycle) | `make test-top`, test `l2_hit_random` |
+| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.9%, and 90.9% with 30% stores | `make test-top`, test `dr11_throughput` |
+| Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 87 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 57 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 32 to 50 cycles over four rounds, 50 to 64 reads outstanding (27 to 34 and 63 to 64 before fill beats left the bank pipeline) | `make test-top`, test `promo_drain_mshr_full` |
+| Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 59 cycles | `make test-top`, test `promo_latency` |
+| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 32 to 50 cycles over four rounds, 50 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
+| Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | at most 86 cycles (7 rounds), and at most 162 cycles when the line was still in the WCB at the drain (8 rounds) | `make test-top`, test `promo_drain_normal_lane` |
 | Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
+| Read misses from all 16 CUs over 16 MiB, 200 cycles of memory latency, 16x8: AXI R channel busy, per port | full (one beat per cycle) | 94.3% to 96.9%, 1.91 lines per cycle in all | `make test-top`, test `miss_stream_reads` |
+| same, per bank: MSHRs in flight, MSHR lifetime, lines per cycle | reported only | 56.0 to 59.3, 239 to 243 cycles (232 to 236 of them in memory), 0.234 to 0.244 | `make test-top`, test `miss_stream_reads` |
+| same with 30% stores: R channel busy, W channel busy, per port | reported only | 93.7% to 96.3%, 22.6% to 23.4% | `make test-top`, test `miss_stream_stores` |
+| same, all 16 CUs into one bank: R channel of its port, MSHRs in flight, lines per cycle | reported only | 52.8%, 60.5, 0.264 | `make test-top`, test `miss_stream_one_bank` |
+| Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.277, and 0.280 with 30% stores (0.181 and 0.190 before fill beats left the pipeline) | `make test-l2`, test `miss_stream` |
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
-| Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.277, and 0.280 with 30% stores | `make test-l2`, test `miss_stream` |
-| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 249 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
+| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 244 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
 | Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 121 cycles | `make test-l2`, test `walk_starve` |
 | same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 898 cycles | `make test-l2`, test `walk_way_reuse` |
 | System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,488 cycles) | `make test-l2`, test `sys_starve` |
-| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 3,402 and 3,161 cycles | `make test-top`, test `maint_traffic` |
+| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 2,105 and 6,322 cycles | `make test-top`, test `maint_traffic` |
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
-| Crossbar, accepted flits per bank per cycle, 16x8 | one | 1.000 | `make test-xbar`, test `throughput` |
+| Crossbar, accepted flits per bank per cycle, 16x8, one-entry normal lane | one | 1.000 | `make test-xbar`, test `throughput` |
+| Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 227,968, against 448,896 with full flits and two normal entries | counted from the RTL, and checked with Yosys `stat` (244,136 flops in `rz_xbar` against 466,088) |
+| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,489 of 2,490 lines and 934 of 936 branches in all, every module at 100% but `rz_l1_miss` (99.2% of lines, 98.6% of branches) and `rz_l2_walk` (98.1% of branches), with 11 exclusion rules, each with its reason in `dv/cov/exclusions.txt` | `make coverage` |
+| Cover points of the test plan | every one hit | 65 of 66 hit, one listed as known (see Known issues) | `make coverage` |
+| Formal property sets | pass | 5 of 5: crossbar unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
 | Promotion protocol, message model | passes | 1,177,393 states | `make model` |
 | Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
-| `bash .ci/run` on a clean clone, 8 cores | 10 minutes | 10 minutes (603 s) | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 21 minutes (1,262 s), 515 passed, 0 failed, 2 known | `bash .ci/run` |
 
 ## Using it
 
@@ -120,8 +132,11 @@ make elab      # Yosys on the 16x8x256 build: no latch, combinational loop, undr
 make test      # unit tests, reference model tests and top-level tests
 make mutants   # deliberate one-line RTL faults against their tests
 make coverage  # line, branch and cover-point coverage of the RTL (dv/cov/README.rst)
+make formal    # SymbiYosys proofs at small sizes (doc/formal.rst)
 make model     # rumur models of the promotion protocol (not part of CI)
-make synth     # Yosys and OpenSTA on ASAP7 at 400 MHz, unit by unit (not part of CI)
+make synth     # Yosys and OpenROAD on ASAP7 at 400 MHz, unit by unit, placed, with port budgets (not part of CI)
+make pnr       # the stock OpenROAD flow to a routed layout, unit by unit (not part of CI)
+make gls-reset # netlist simulation of the 2x1x64 build from X (not part of CI, fails today)
 ```
 
 The builds are named CUs x banks x detector entries. 4x2x64 and 16x8x256 sit
@@ -144,119 +159,128 @@ fragment's variables, for example `make test-l2 L2_TESTS=walk_flush` or
 
 The test command is `make test`. CI runs `bash .ci/run`, which builds every
 binary with lint and elab beside the builds, then runs `make test`,
-`make mutants` and `make coverage` side by side. It prints the time, CPU time and peak memory of each
-stage and ends with one `N passed, N failed` line. It needs Verilator 5.052, slang, Yosys with
-`read_slang` and Icarus Verilog on the path. Icarus runs `make test-retire`, the
+`make mutants` and `make coverage` side by side, and then `make formal`. It
+prints the time, CPU time and peak memory of each stage and ends with one
+`N passed, N failed` line. It needs Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys and Icarus Verilog on the path. Icarus runs `make test-retire`, the
 write-retire buffer's testbench, because a four-state simulator shows an X
 that Verilator reads as zero.
 
-## Synthesis
+## Synthesis and layout
 
-`make synth` synthesizes each unit on its own with Yosys and `read_slang`,
-then buffers, sizes and times it with OpenROAD on ASAP7 at 400 MHz (2.5 ns),
-at the slow corner (SS, 0.63 V, 100 C) with the RVT cells. Every unit is
-built at the default configuration of 16 CUs and 8 banks. The flow, its wire
-model and its limits are described in `doc/synthesis.rst`. In short, the
-netlist is hierarchical, RAMs over 4,096 bits are black boxes with the
-fakeram's timing, `repair_design` and `repair_timing -setup` run after a
-rough initial placement, and the timing has no wire parasitics, so the
-figures count pin loads only and will lose some slack to real wires.
+`make synth` synthesizes each unit whole at the default 16x8 build with Yosys
+and `read_slang`, in parts of one module each so that no Yosys run needs more
+than a few GB, and links the parts in OpenROAD. The unit is placed globally,
+its wires are estimated from that placement (`estimate_parasitics
+-placement`), and it is buffered, sized and timed at the slow corner (SS,
+0.63 V, 100 C, RVT) against a 2.5 ns clock with 100 ps of setup uncertainty
+for clock skew and jitter. RAMs over 4,096 bits are black boxes with the
+fakeram's timing. Every unit port has an input or output delay from one
+budget rule (`syn/budget.tcl`): a tenth of the cycle goes to the wire between
+two units, and the rest is split by whether each side of the port is a flop
+or logic. `doc/synthesis.rst` gives the rule, the class of every port and the
+details below.
 
-The crossbar at 16x8 (about 1.8 million cells) is too large for OpenROAD in
-the memory we have, so it is timed as one bank column (`rz_xbar_req_bank`)
-and one CU row (`rz_xbar_rsp_cu`). The whole bank
-(`rz_l2_bank`) ran out of memory in Yosys after about nine minutes on the
-shared machine, so it is timed instance by instance (`rz_l2_bank.u_mshr` is
-the MSHR file with the parameters it has in the bank). That leaves the logic
-in `rz_l2_bank.sv` itself and the paths between the instances untimed.
+| Unit | Cells | Worst setup slack | Total negative slack | Worst path | How far it ran |
+|---|---|---|---|---|---|
+| `rz_ctrl` | 3,977 | -6.4 ps | -26.0 ps | `bank_err_valid_i` to the error capture flops | `make synth`, finished |
+| `rz_mem_port` | 40,444 | -79.5 ps | -1,112.4 ps | `wb_valid_i` to `wb_ready_o` | `make synth`, finished |
+| `rz_l1` | 212,217 | -2,868.8 ps | -29.5 us | `cfg_wcb_age_limit_i` to the issue queue storage | after `repair_design`, by hand |
+| `rz_l2_bank` | 365,302 | -2,834.4 ps | -45.3 us | response queue to `xreq_ready_o` | after `repair_design` |
+| `rz_xbar` | 1,157,729 | not timed | | | OpenROAD stopped at 4.2 GB while buffering ports |
 
-| Unit | Cells | RAM black boxes | Area without RAMs (um2) | Slack before buffering | Worst setup slack | Total negative slack | Worst path |
+These figures were taken on a heavily loaded machine, and the `rz_l1` and
+`rz_l2_bank` rows come from RTL before the last timing fixes and before the
+bank's fill path change. With wires and port budgets counted, both large units
+miss 2.5 ns by nearly 3 ns, mostly on paths between units: the L1's
+configuration and response inputs into its tag RAM and issue queues, its
+request flit (`xreq_o`, not driven from flops) into the crossbar, the bank's
+request ready and response flit, and its read request to the memory port.
+Each needs a register on one side. The flow without wires and port budgets
+reported the L1 1.1 ps short and every other part of the bank passing.
+The RTL fixes of the thin paths that the earlier flow showed (the MSHR replay
+head, the response queue counts, the atomic adder and word pick, the
+detector's evict mask and promotion buffer writes, and the L1's free
+miss-entry count and bank queue heads) were timed only with the earlier flow,
+where the four bank parts went from +9 to +48 ps to +382 to +809 ps and
+`rz_l1` from -1.1 ps to +0.8 ps.
+
+`make pnr` takes a unit through the stock OpenROAD flow in `$FLOW_HOME` from
+one `syn/pnr/config.mk` and one SDC, with `CORNERS = WC BC` and separate
+minimum and maximum port delays from the same budget rule, and
+`syn/pnr_report.py` prints one line per run. `doc/layout.rst` describes it.
+
+| Run | Size | Cells | Setup slack WC | Hold slack BC | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|
-| `rz_ctrl` | 3,984 | 0 | 421 | -247.7 ps | +1,078.7 ps | 0.0 ps | `apb_req_i[51]` to `event_count_q_$_DFF_PN0__Q_64` |
-| `rz_mem_port` | 40,292 | 3 | 5,684 | -8,777.4 ps | +501.9 ps | 0.0 ps | `u_owt/valid_q_$_DFF_PN0__Q_3` to `u_owt/tag_q[27]_$_DFFE_PP__Q` |
-| `rz_l1` | 208,320 | 2 | 28,307 | -118,507.4 ps | -1.1 ps | -1.1 ps | `u_miss/state_q_$_DFF_PN0__Q_33` to `u_array/g_tag[3].u_tag_ram/memory_q[8]_$_DFFE_PP__Q_23` |
-| `rz_xbar_req_bank` | 166,909 | 0 | 24,725 | -30,451.5 ps | +801.4 ps | 0.0 ps | `u_arb_normal/priority_q_$_DFFE_PN1P__Q` to `offer_q_$_DFFE_PP__Q_387` |
-| `rz_xbar_rsp_cu` | 69,478 | 0 | 10,247 | -14,758.0 ps | +1,214.1 ps | 0.0 ps | `g_bank[0].u_xpoint/u_normal/count_q_$_DFFE_PN0P__Q_1` to `rsp_q_$_DFFE_PP__Q_431` |
-| `rz_l2_bank.u_tag_stage` | 14,594 | 0 | 1,754 | -23,012.0 ps | +1,270.9 ps | 0.0 ps | `t_req_q_$_DFFE_PP__Q_638` to `d_req_q_$_DFFE_PP__Q_307` |
-| `rz_l2_bank.u_decide` | 7,172 | 0 | 669 | -2,797.7 ps | +707.1 ps | 0.0 ps | `req_i[623]` to `line_state_o[1]` |
-| `rz_l2_bank.u_row_stage` | 15,120 | 0 | 2,035 | -13,667.9 ps | +1,555.1 ps | 0.0 ps | `dirty_write_i` to `m_dirty_row_q_$_DFFE_PP__Q_73` |
-| `rz_l2_bank.u_exec_stage` | 24,219 | 0 | 2,722 | -10,696.4 ps | +9.7 ps | 0.0 ps | `a_req_q_$_DFFE_PP__Q_589` to `m_line_o[447]` |
-| `rz_l2_bank.u_data` | 56,188 | 9 | 7,070 | -21,790.3 ps | +1,036.3 ps | 0.0 ps | `read_i` to `g_sub[2].g_half[1].u_ram` |
-| `rz_l2_bank.u_mshr` | 57,147 | 1 | 7,842 | -24,271.8 ps | +9.3 ps | 0.0 ps | `u_ready_fifo/read_ptr_q_$_DFFE_PN0P__Q_2` to `u_ready_fifo/storage_q[10]_$_DFFE_PP__Q_2` |
-| `rz_l2_bank.u_detector` | 88,534 | 0 | 12,075 | -41,728.9 ps | +48.4 ps | 0.0 ps | `d_copy_q_$_DFFE_PN0P__Q_97` to `u_promo/fresh_q_$_DFF_PN0__Q_798` |
-| `rz_l2_bank.u_walk` | 5,817 | 0 | 671 | -4,600.3 ps | +1,758.3 ps | 0.0 ps | `state_q_$_DFFE_PN0P__Q_1` to `left_q_$_DFF_PN0__Q_2` |
-| `rz_l2_bank.u_tags` | 53,198 | 8 | 5,914 | -31,359.9 ps | +1,433.3 ps | 0.0 ps | `update_set_i[2]` to `plru_q_$_DFFE_PN0P__Q_458` |
-| `rz_l2_bank.u_rsp_queue` | 39,177 | 0 | 5,006 | -22,668.2 ps | +12.9 ps | 0.0 ps | `valid_q_$_DFF_PN0__Q_1` to `cu_count_o[43]` |
-| `rz_l2_bank.u_wb_queue` | 12,983 | 0 | 1,786 | -4,881.7 ps | +1,830.7 ps | 0.0 ps | `tail_q_$_DFFE_PN0P__Q_1` to `data_q[0]_$_DFFE_PP__Q_360` |
-| `rz_l2_bank.u_walk_turn` | 694 | 0 | 84 | +1,472.0 ps | +1,472.0 ps | 0.0 ps | `u_turn_arb/priority_q_$_DFFE_PN1P__Q` to `owed_q_$_DFF_PN0__Q_11` |
+| `rz_ctrl` | default | 4,363 | +99.7 ps | +9.4 ps | 0 | 0 | pass |
+| `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +38.1 ps | 0 | 0 | pass |
 
-Every figure comes from `make synth` with the units named in the table
-(`SYN_UNITS`), run one unit at a time while the machine was heavily loaded
-(load average 20 to 30 on 8 cores). The two bank instances `u_tag_stage` and
-`u_decide` first stopped at pin placement (too many ports for the die), and
-their OpenROAD step was rerun by hand with the fixed script on the same
-netlist. `rz_ctrl` and the two crossbar parts ran with an earlier state of
-the script that placed pins two tracks apart, which does not change their
-timing model. Every unit except `rz_l1` meets 2.5 ns with this wire model, several
-with little room: the MSHR file has 9 ps, the exec stage 12 ps, the response
-queue 13 ps and the detector 48 ps. Note that `repair_design` builds long
-serial chains of slew buffers on high-fanout nets because all cells sit in
-one cluster, so a placed run should do better on those nets and worse on
-long wires.
-
-Two paths were fixed in the RTL (see `doc/synthesis.rst`). The L1 issue
-stage now registers only its pick and reads the flit in the next cycle, so
-the WCB and miss-table muxes no longer sit behind the bank arbiter. After
-`repair_design` the L1's worst slack went from -708.9 ps to -393.5 ps. Its
-`make synth` run then went past the 20-minute limit in `repair_timing`
-(synthesis alone took 795 s under the load), so the OpenROAD step was rerun
-by hand on the same netlist, in 375 s. That run ends at -1.1 ps in the L1
-tag RAM's flops (`u_miss/state_q` to `u_array/g_tag[3].u_tag_ram`), against
-+0.4 ps before the fix, so `rz_l1` misses 2.5 ns by 1.1 ps with this wire
-model after two fixes to its paths (the issue stage here and the buffering
-and sizing of the flow). The outstanding-write table finds its lowest free slot
-with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
-+501.9 ps.
+No other unit has been laid out. The netlist simulation of the 2x1x64 build
+does not run yet: the netlist (about 470,000 cells) still holds the L2 data
+array as RTL, Icarus cannot parse `rz_pkg` for that part, and the Verilator
+build of the netlist went over 8 GB. The reset check from X passes on the
+routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
 
 ## Known issues
 
-- `promo_drain_normal_lane` is marked known. At 4x2 with seed 1 it met its
-  case in 15 of 24 rounds (8 snapshot and 7 other-line rounds) but in no
-  given-up round, which it requires, and it found no data or model error.
-  At 16x8 it passes (22 of 24 rounds, 9 of them with the load still
-  refused at the drain).
-  The test was written on a tree whose bank still took fill beats in its
-  pipeline. The likely reason is that the bank's MSHRs now turn over
-  faster, so the releaser's load is no longer refused when its line would be
-  given up, but that has not been checked.
-- The L2 bank's MSHR file has not been through `make synth` since its
-  replay FIFO became a ready set with a registered pick, so its row in the
-  synthesis notes (+9.3 ps) is for the FIFO. A run of `syn/synth.sh` on the
-  MSHR file alone, on a copy with every port budgeted flop to flop, gave
-  +240.6 ps on its worst flop-to-flop path. Its port paths are only timed
-  inside the bank.
-- `bash .ci/run` misses its aim of ten minutes on 8 cores by a few seconds.
-  The last run on a clean clone of this tree took 603 s: builds, lint and
-  elab side by side 367 s, then tests (236 s) and mutants (219 s) side by
-  side. The run before it, on the same RTL and tests, took 660 s. Elab is the
-  long pole, with Yosys flattening and checking the 16x8 design on one core
-  for about 370 s, just ahead of the 16x8 top-level build (360 s). The run
-  used about 4,500 s of CPU, so a 2-core machine needs at least 37 minutes.
-  That is an estimate from the CPU time, not a run.
-- A WCB line whose own line still has a normal-lane request out is given up
-  on the normal lane, so a drain that snapshots it can still wait behind the
-  CU's loads to a bank whose MSHRs are full. No directed test covers this
-  case. Aged and high-water lines without such a request now take the
-  reserved lane, which brought `promo_drain_mshr_full` at 16x8 from 56, 833,
-  1,211 and 839 cycles down to 27 to 34 (see the microarchitecture notes).
-- Under the fifteen load streams of `promo_drain_mshr_full`, bank 0's tag
-  stage is nearly always busy. Over the 817 cycles of the slow second round
-  before the change to the reserved lane, it took 266 fill beats, 133
-  replays and 390 crossbar heads, 234 of which were refused for want of an
-  MSHR, and the bank finished only about 0.16 lines per cycle. Fill beats no
-  longer take tag-stage slots, and this round has not been measured again. In the three slow rounds its outstanding
-  reads fell to between 0 and 5 while the acquire waited. Whether they also
-  dip outside a long promotion has not been measured.
+- `bash .ci/run` took 1,262 s on 8 cores: builds, lint and elab side by
+  side 453 s, then tests (485 s), mutants (368 s) and coverage (762 s) side
+  by side, then formal (47 s). It used about 9,600 s of CPU, so a 2-core
+  machine needs at least 80 minutes, an estimate from the CPU time and not a
+  run. The coverage stage's instrumented builds are the largest share.
+- Timing at 400 MHz is not met once wires and port budgets are counted (see
+  Synthesis and layout). `rz_l1` and `rz_l2_bank` miss 2.5 ns by about
+  2.9 ns, mostly on paths between units that need a register on one side,
+  `rz_mem_port` misses by 79.5 ps and `rz_ctrl` by 6.4 ps, and the whole
+  crossbar has not been timed (OpenROAD needed more than the 4 GB it was
+  given, and a run with more memory was not made). Hold is not checked by
+  `make synth`. A register on the L1's request flit was tried and backed
+  out, because it adds a cycle to the L1's share of a miss (5 cycles in the
+  L1 testbench's budget) and halves a lane's flit rate.
+- Only `rz_ctrl` and `rz_l2_walk_turn` have been through `make pnr`. The
+  netlist simulation of the 2x1x64 build does not run (see Synthesis and
+  layout), so neither netlist check of the release has passed.
+- The specification states no bound on a refused CU's wait for an owed MSHR,
+  so `promo_drain_normal_lane` (a releaser's line given up on the normal lane
+  behind its own refused load and then snapshotted by a drain, with the
+  bank's MSHRs full) checks only the watchdog. At 16x8 it passes, with
+  acquires of at most 86 cycles for a given-up line and 162 cycles for a
+  line snapshotted from the WCB. With the bank that still took fill beats in
+  its pipeline and two-entry crosspoints, the given-up case took 240 to 334
+  cycles.
+  At 4x2 the test is marked known: with seed 1 it met its case in 15 of 24
+  rounds but in no round of the given-up kind, which it requires, and it found
+  no data or model error. The likely reason is that the bank's MSHRs now
+  turn over faster, so the releaser's load is no longer refused when its
+  line is given up, but that has not been checked.
+- `promo_drain_mshr_full` runs at 4x2 with 400 cycles of memory latency.
+  With one-entry crosspoints and the faster fill path, three streaming CUs
+  kept at most 63 of the bank's 64 MSHRs busy at 200 cycles.
+- With `xbar_depth` 1 the small builds lose streaming throughput, for which
+  no target is set: `dr11_throughput` gives 56.8% and 67.4% (with stores) at
+  4x2 and 28.5% and 40.2% at 2x1, where a CU's next head waits for the
+  previous one's commit. They can be built with a deeper crossbar. The
+  message model of the promotion protocol cannot be built with a lane depth
+  of 1, so it still checks depth 2.
+- The cover point `l2_walk_retry_pending_c` (a walk visit that finds its way
+  with an MSHR in D) is never hit and reports KNOWN
+  (`dv/cov/known_covers.txt`). The walk picks only ways without an MSHR and
+  holds them, so a visit would have to meet an MSHR taken in the cycle of its
+  pick, and it has not been shown either way. The coverage run leaves out the
+  16x8 top level, and Verilator's line points in combinational blocks count
+  every evaluation, so the line and branch figures may overstate.
+- Four of the five formal sets are bounded (MSHR file to depth 13, tags and
+  memory port to 12, detector to 18), because abc pdr did not converge on
+  them in about ten minutes. The detector was proved unbounded before its
+  evict mask and promotion buffer writes were reworked for timing, and not
+  since. The MSHR harness does not drive the keep RAM or owed grants, the
+  memory port's drains are not driven, and the detector's release bound is
+  proved only without evictions of pending entries.
+- The waiver of mutant M027 (reset value of `out_bank_q`) was not checked
+  again after the L1 issue stage gained its queue-head registers. The proved
+  rows whose modules changed were proved again on this tree with
+  `dv/mutants/equiv.sh`: M015 (eqy, 280 s), M022 (1,504 s), M028 (694 s) and
+  M033 (900 s) are equivalent.
 - The reference model's order search of mixed blocks has no bound below its
   step limit. It decided every block of `sys_mixed_words` at 4x2 with
   `+waves=8 +ops=80` for seeds 1 to 60, taking at most 140,062 steps in one
@@ -280,14 +304,11 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
 - `walk_starve` also passes on the bank from before the walk held its ways
   (the worst wait there was 846 cycles against the bound of 1,536).
   `walk_way_reuse`, with 700 to 900 cycle fills, waited 62,040 cycles on one
-  way there and 861 cycles on this design.
-- The event counters are checked at the top level by `evt_counters` with
-  counts that follow from the detector rules. No test reaches a 32-bit wrap,
-  because the counters cannot be preset and a wrap takes 2^32 events (see the
-  testbench notes). The detector's `full_row` unit test was run by hand
-  against two planted faults on copies of the promotion buffer (a row one
-  entry short, and the age order reversed), and failed on both. Neither is a
-  row of the mutant table.
+  way there and 898 cycles on this design.
+- The detector's `full_row` unit test was run by hand against two planted
+  faults on copies of the promotion buffer (a row one entry short, and the
+  age order reversed), and failed on both. Neither is a row of the mutant
+  table.
 - Mutant M019 (the write-retire buffer's count loop one index past the end)
   passes every Verilator test, because Verilator reads the extra bit as zero.
   It is killed by `make test-retire`, test `count`, which runs in Icarus
@@ -295,26 +316,13 @@ with a tree instead of a chain, which took `rz_mem_port` from 0.0 ps to
   assignment pattern of `RzDefaultCfg` or the buffer's concurrent assertions,
   so that testbench reads a copy of `rz_pkg` without `RzDefaultCfg` and is
   built with `SYNTHESIS` defined, and the assertions are checked only in the
-  bank testbench under Verilator. M022 and M028 survive their tests and are
-  proved equivalent with `dv/mutants/equiv.sh`, leaving the nets the mutant
-  changes on purpose unmatched. Both proofs were run again on this tree
-  (912 s and 214 s). Five earlier rows (M003, M006, M009, M011, M033) were
-  proved with the same script rather than with eqy, which did not finish
-  partitioning M003 in 20 minutes. M009's proof leaves the one signal the
-  mutant changes unmatched.
-- The synthesis figures have no wire parasitics and time the crossbar and
-  the L2 bank in parts (see Synthesis). The whole `rz_l2_bank` does not fit
-  in Yosys in the memory we have, the bank's own glue logic is not timed,
-  and `rz_l1` misses 2.5 ns by 1.1 ps (`u_miss/state_q` to the L1 tag RAM's
-  flops). Formal runs are not set up yet.
-- `make coverage` fails on one cover point, `l2_walk_retry_pending_c` (a walk
-  visit that finds its way with an MSHR in D), which no test reaches. The
-  coverage run leaves out the 16x8 top level. See `dv/cov/README.rst`.
+  bank testbench under Verilator. Five earlier rows (M003, M006, M009, M011,
+  M033) were proved with `dv/mutants/equiv.sh` rather than with eqy, which
+  did not finish partitioning M003 in 20 minutes. M009's proof leaves the one
+  signal the mutant changes unmatched.
 - The throughput figures count accepted requests at the CU ports. Requests
   held in the L1's miss entries and WCB can make them overstate the banks'
-  own rate by a few percent. With 2 CUs and 1 bank the crossbar offers a bank
-  only 0.4 flits per cycle, because a CU's next head waits for the previous
-  one's commit.
+  own rate by a few percent.
 - After a mid-traffic reset the testbench checks the AXI response channels
   only for ready staying low through edge 3, because nothing can be
   outstanding at edge 4.
