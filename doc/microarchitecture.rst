@@ -26,21 +26,163 @@ Inside a bank the set is the next six line-address bits and the tag is the
 rest, so every bank sees 64 sets of 16 ways. The L1 uses ``addr[11:6]`` as its
 set index.
 
+Unit boundaries
+---------------
+
+Every signal between two units leaves a flop or RAM of the sending unit, or
+enters a flop of the receiving unit with no logic in front of it. No signal
+has logic on both sides of a boundary, and no path runs through a unit from
+an input to an output in one cycle. So each unit can be placed and timed
+alone, with only its own logic and one wire in any cycle that crosses a
+boundary. The table gives the registered side of every channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Registered in
+   * - L1 request
+     - ``xreq_valid_o``, ``xreq_o``, ``xreq_bank_o``, ``xreq_lane_o``
+     - L1 output register
+   * - Request credit return
+     - ``cu_req_credit_normal_o``, ``cu_req_credit_reserved_o``
+     - crossbar flops, and again in the L1 before use
+   * - Response to the L1
+     - ``cu_rsp_valid_o``, ``cu_rsp_o``
+     - crossbar output register, and again in the L1 before use
+   * - Offer to a bank
+     - ``bank_req_valid_o``, ``bank_req_o``, ``bank_req_lane_o``
+     - crossbar offer register
+   * - Bank request ready
+     - ``xreq_ready_o``
+     - bank flop
+   * - Bank outcome
+     - ``xreq_done_valid_o``, ``xreq_done_cu_o``, ``xreq_done_lane_o``,
+       ``xreq_done_retry_o``
+     - bank flops
+   * - Bank response
+     - ``xrsp_valid_o``, ``xrsp_o``, ``xrsp_cu_o``, ``xrsp_lane_o``
+     - bank output register
+   * - Response credit return
+     - ``bank_rsp_credit_normal_o``, ``bank_rsp_credit_reserved_o``
+     - crossbar flops, and again in the bank before use
+   * - Memory read request
+     - ``mem_rd_valid_o``, ``mem_rd_o``
+     - bank flops
+   * - Memory read ready
+     - ``rd_ready_o``
+     - memory port flop
+   * - Fill beat
+     - ``fill_valid_o``, ``fill_o``
+     - memory port flops
+   * - Write-back
+     - ``mem_wb_valid_o``, ``mem_wb_o``
+     - bank flops
+   * - Write-back ready
+     - ``wb_ready_o``
+     - memory port flop
+   * - Memory drain
+     - ``mem_drain_req_o``, ``drain_done_o``
+     - bank flop, memory port flop
+   * - Errors to the control block
+     - ``err_*`` of the banks, ``rd_err_*`` and ``wr_err_*`` of the ports
+     - control block input flops
+   * - Detector events
+     - ``event_promotion_o``, ``event_drain_cmd_o``, ``event_evict_pending_o``
+     - bank flops
+   * - Maintenance
+     - ``l1_flush_req_o``, ``l1_inval_req_o``, ``bank_maint_req_o``,
+       ``bank_maint_invalidate_o``, ``flush_done_o``, ``maint_done_o``
+     - flops of the sender
+   * - Configuration
+     - ``cfg_wcb_high_water_o``, ``cfg_wcb_age_limit_o``
+     - control block flops, and again in the L1 before use
+
+The CU request ready (``cu_req_ready_o``) also comes from a flop, and the
+control block decodes an APB access in its setup phase, so ``pready``,
+``prdata`` and ``pslverr`` in the access phase come from flops too. The top
+still ANDs the block's readies with its own enable flop, as described under
+Units.
+
+Credits
+~~~~~~~
+
+Both networks count credits at the sender. The L1 keeps a counter for each
+bank and lane, and the bank keeps one for each CU and lane. A normal counter
+starts at ``xbar_depth`` and a reserved counter at one when reset ends. The
+sender takes a credit in the cycle it decides to send, which is the cycle
+it loads its output register, so it never spends a credit twice. The
+crossbar returns a credit as a one-cycle pulse from a flop, one pulse per
+credit. On the request network the pulse for (CU, bank, lane) comes the cycle
+after the bank reports the flit's commit. On the response network the pulse
+for (bank, CU, lane) comes the cycle after the L1's output register takes
+the flit from its crosspoint. The receiver of a pulse registers it and adds
+it to its counter one cycle later. Each (CU, bank) pair sees at most one
+request credit and one response credit per cycle, because a bank commits
+one flit per cycle and an L1 takes one response per cycle.
+
+Counted this way, a slot is always either a credit at the sender, a flit in
+the sender's output register, the wire or the crosspoint buffer, or a
+credit on its way back. A reset clears all of them together, because the
+block has one reset.
+
+The credit loop of a one-entry normal lane at 16x8 is longer than before the
+boundary registers. A flit leaves the L1's output register, is written into
+its crosspoint, offered, taken into the bank, decided in D and reported in
+the outcome register, and then its credit is registered twice on the way
+back before the L1 can pick that bank and lane again.
+
+Bank request input
+~~~~~~~~~~~~~~~~~~
+
+The bank's ready is a flop. While it is high, the bank takes any flit offered
+in that cycle, so the crossbar never waits on logic in the bank. The bank
+holds taken flits in a two-entry input buffer in front of T and lowers the
+ready for the next cycle when the buffer could be full after this cycle.
+T takes the older buffered flit, or the offered flit straight from the port
+when the buffer is empty, so an idle bank adds no cycle. The buffered flits
+are in the bank pipeline as far as the crossbar is concerned: their (CU,
+lane) stays busy until its outcome, and a flit that cannot commit is
+reported with retry and offered again, as before. A buffered flit keeps its
+place behind the fill replays and the walk, and a reserved-lane flit may go
+to T ahead of a normal one in the buffer.
+
+The outcome register delays the outcome by one cycle. The crossbar still pops
+a committed head and returns its credit from the outcome, and still offers a
+retried head again after it.
+
+Bank response output
+~~~~~~~~~~~~~~~~~~~~
+
+The response queue and the detector's drain commands compete for one output
+register. The bank loads the register with a response whose CU has a normal
+credit in the bank's counter, or with a drain command whose CU has a reserved
+credit, and takes that credit at the load. Drain commands go first. The
+register is free again the cycle after it was sent, because the crossbar
+always takes a flit sent with a credit.
+
+Memory port handshakes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The memory port's read and write-back readies are flops, with the same rule
+as the bank's request ready: while a ready is high, the port takes the
+request offered in that cycle. The port keeps a two-entry buffer per bank for
+each of the two channels and arbitrates between the two banks from the
+buffers. The bank drives its read request and its write-back head from flops,
+so the MSHR's read queue and the write-back queue each get an output register
+in the bank. Fill beats leave the port's R register, valid included.
+
 L1 to crossbar
 --------------
 
 The L1 sends at most one request flit (``rz_xreq_t``) per cycle with
 ``xreq_valid_o``, the bank index ``xreq_bank_o`` and the lane
-``xreq_lane_o``. It may only send when the credit bit for that bank and lane
-(``xreq_credit_normal_i[bank]`` or ``xreq_credit_reserved_i[bank]``) is set.
-There is no ready, because a flit sent with a credit is always taken. The
-credit bits come straight from flops in the crossbar. The L1 picks a bank
-from them and sends the flit one cycle later, so it counts the credit as used
-at the pick, and a credit bit must stay set until a flit takes it. Only the
-valid, bank, lane and entry indices of the pick are registered. The flit's
-fields are read from the WCB or the miss table through those indices in the
-sending cycle, so ``xreq_o`` is not driven from flops. The crossbar fills in
-the ``cu`` field.
+``xreq_lane_o``, all from its output register. It may only load that
+register when its own credit counter for that bank and lane is above zero,
+and it takes the credit at the load (see Credits above). There is no ready,
+because a flit sent with a credit is always taken. The crossbar fills in the
+``cu`` field.
 
 The reserved lane carries only drain lines (``RZ_XREQ_WRITE`` with
 ``drain`` set) and ``RZ_XREQ_DRAIN_DONE``. A drain line is a line that the
@@ -71,8 +213,9 @@ Crossbar to bank
 Each bank sees one offered head per cycle on ``bank_req_valid_o`` with the
 flit and its lane. The crossbar picks reserved heads first and normal heads
 second, round-robin over the CUs in each class, and skips any (CU, lane) head
-that is already in the bank pipeline. ``bank_req_ready_i`` takes the offered
-flit into the pipeline and must not depend on ``bank_req_valid_o``.
+that is already in the bank. ``bank_req_ready_i`` comes from a flop of the
+bank, and while it is high the bank takes the offered flit into its input
+buffer (see Bank request input above).
 
 The flit stays at the head of its crosspoint buffer until the bank reports
 its fate with ``bank_done_valid_i`` for that CU and lane. With
@@ -84,10 +227,11 @@ per accepted flit.
 Bank to crossbar
 ----------------
 
-A bank sends at most one response flit per cycle, with the destination CU and
-the lane. It may only send when the crossbar's credit bit for that CU and lane
-is set, and a flit sent with a credit is always taken. A credit comes back
-when the L1 takes the flit from its crosspoint buffer. Drain commands use the
+A bank sends at most one response flit per cycle from its output register,
+with the destination CU and the lane. It may only load the register when its
+own credit counter for that CU and lane is above zero, and a flit sent with a
+credit is always taken. A credit comes back as a pulse the cycle after the
+L1's output register takes the flit from its crosspoint buffer. Drain commands use the
 reserved lane and every other response uses the normal lane. A drain command
 sets no field but its kind, so the crossbar rebuilds it at the L1 side and
 fills in the bank.
@@ -175,9 +319,9 @@ Crossbar
 
 Every (CU, bank) pair has a crosspoint at the bank side with an ``rz_fifo`` of
 ``xbar_depth`` entries for the normal lane and a one-entry slot for the
-reserved lane. Credit bits are flops at the CU side. A send takes a credit in
-the same cycle, and the credit comes back in the cycle of a done without
-retry. Each bank has two round-robin arbiters (reserved first) and an offer
+reserved lane. The crossbar keeps no credit counters. It registers a return
+pulse for each commit and each pop of its response crosspoints, and the
+senders count (see Credits above). Each bank has two round-robin arbiters (reserved first) and an offer
 register, and each (CU, lane) has a busy bit from the offer until its done.
 The response network mirrors this with one output register per L1. Each
 direction takes exactly two cycles.
