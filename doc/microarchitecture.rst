@@ -99,9 +99,14 @@ boundary. The table gives the registered side of every channel.
      - ``cfg_wcb_high_water_o``, ``cfg_wcb_age_limit_o``
      - control block flops, and again in the L1 before use
 
-The CU request ready (``cu_req_ready_o``) also comes from a flop, and the
-control block decodes an APB access in its setup phase, so ``pready``,
-``prdata`` and ``pslverr`` in the access phase come from flops too. The top
+The CU request ready (``cu_req_ready_o``) also comes from a flop. While it
+is high the L1 takes the request offered in that cycle into a two-entry
+request buffer, so a request accepted in a cycle in which a fill takes the
+front end waits there. The control block decodes an APB access in its setup
+phase, so ``pready``, ``prdata`` and ``pslverr`` in the access phase come
+from flops too. An access phase whose setup phase the control block did not
+see (it fell into reset) is decoded then and answered one cycle later with
+one wait state, so the bus never hangs. The top
 still ANDs the block's readies with its own enable flop, as described under
 Units.
 
@@ -110,15 +115,20 @@ Credits
 
 Both networks count credits at the sender. The L1 keeps a counter for each
 bank and lane, and the bank keeps one for each CU and lane. A normal counter
-starts at ``xbar_depth`` and a reserved counter at one when reset ends. The
-sender takes a credit in the cycle it decides to send, which is the cycle
-it loads its output register, so it never spends a credit twice. The
-crossbar returns a credit as a one-cycle pulse from a flop, one pulse per
-credit. On the request network the pulse for (CU, bank, lane) comes the cycle
-after the bank reports the flit's commit. On the response network the pulse
-for (bank, CU, lane) comes the cycle after the L1's output register takes
-the flit from its crosspoint. The receiver of a pulse registers it and adds
-it to its counter one cycle later. Each (CU, bank) pair sees at most one
+starts at ``xbar_depth`` when reset ends. The reserved request lane has two
+slots per (CU, bank) pair (``XreqReservedDepth`` in ``rz_pkg``), so the L1's
+reserved counters start at two, and the reserved response lane has one slot,
+so the bank's reserved counters start at one. The sender takes a credit in
+the cycle it decides to send, which is the cycle it loads its output
+register, so it never spends a credit twice. The crossbar returns a credit
+as a one-cycle pulse from a flop, one pulse per credit. On the request
+network the pulse for (CU, bank, lane) comes the cycle after the bank
+reports the flit's commit. On the response network the pulse for (bank, CU,
+lane) comes the cycle after the crossbar's output register for that L1 takes
+the flit from its crosspoint. The receiver of a pulse registers it, and the
+registered pulse counts as a credit at once: a sender may send when its
+counter or its registered pulse holds a credit, and the pulse is added to
+the counter in the same cycle. Each (CU, bank) pair sees at most one
 request credit and one response credit per cycle, because a bank commits
 one flit per cycle and an L1 takes one response per cycle.
 
@@ -127,11 +137,16 @@ the sender's output register, the wire or the crosspoint buffer, or a
 credit on its way back. A reset clears all of them together, because the
 block has one reset.
 
-The credit loop of a one-entry normal lane at 16x8 is longer than before the
+The credit loop of a one-entry normal lane is longer than before the
 boundary registers. A flit leaves the L1's output register, is written into
 its crosspoint, offered, taken into the bank, decided in D and reported in
 the outcome register, and then its credit is registered twice on the way
-back before the L1 can pick that bank and lane again.
+back before the L1 can pick that bank and lane again, about nine cycles in
+all. That is why the reserved request lane has two slots. A releasing CU
+whose 16 dirty lines all map to the flag's bank then has three slots to
+that bank (two reserved, one normal) instead of two, which keeps a promoted
+acquire inside 48 cycles plus 4 per dirty line. Two normal entries would do
+the same, at about twice the buffer bits.
 
 Bank request input
 ~~~~~~~~~~~~~~~~~~
@@ -140,8 +155,12 @@ The bank's ready is a flop. While it is high, the bank takes any flit offered
 in that cycle, so the crossbar never waits on logic in the bank. The bank
 holds taken flits in a two-entry input buffer in front of T and lowers the
 ready for the next cycle when the buffer could be full after this cycle.
-T takes the older buffered flit, or the offered flit straight from the port
-when the buffer is empty, so an idle bank adds no cycle. The buffered flits
+T takes a buffered reserved-lane flit first, then the older buffered
+normal flit, or the offered flit straight from the port when the buffer is
+empty, so an idle bank adds no cycle. A reserved head can meet at most two
+buffered normal flits and one normal flit standing in the crossbar's offer
+register, so it reaches T after at most three free T cycles of normal
+traffic ahead of it, against one before the input buffer. The buffered flits
 are in the bank pipeline as far as the crossbar is concerned: their (CU,
 lane) stays busy until its outcome, and a flit that cannot commit is
 reported with retry and offered again, as before. A buffered flit keeps its
@@ -159,8 +178,9 @@ The response queue and the detector's drain commands compete for one output
 register. The bank loads the register with a response whose CU has a normal
 credit in the bank's counter, or with a drain command whose CU has a reserved
 credit, and takes that credit at the load. Drain commands go first. The
-register is free again the cycle after it was sent, because the crossbar
-always takes a flit sent with a credit.
+register can load again in the cycle its flit is on the wire, because the
+crossbar always takes a flit sent with a credit, so a bank sends one
+response per cycle back to back.
 
 Memory port handshakes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -172,6 +192,14 @@ each of the two channels and arbitrates between the two banks from the
 buffers. The bank drives its read request and its write-back head from flops,
 so the MSHR's read queue and the write-back queue each get an output register
 in the bank. Fill beats leave the port's R register, valid included.
+
+A write-back in the port's buffer of its bank counts as handed over. A read
+is compared with that buffer as well as with the queue and the
+outstanding-write table, so a refetch of an evicted dirty line never
+overtakes its write-back while the write-back waits for the queue. A drain
+covers every write-back in the bank's buffer at the port, and the bank
+raises ``mem_drain_req_o`` only once its own write-back output register is
+empty, so every write-back the walk made is covered.
 
 L1 to crossbar
 --------------

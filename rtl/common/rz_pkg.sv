@@ -105,6 +105,9 @@ package rz_pkg;
 
   localparam int unsigned NumLanes = 2;
 
+  // Reserved request slots per (CU, bank) pair
+  localparam int unsigned XreqReservedDepth = 2;
+
   // Request flit, L1 to bank
   typedef enum logic [2:0] {
     RZ_XREQ_READ       = 3'd0,
