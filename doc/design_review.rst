@@ -320,3 +320,89 @@ proposed design and made one timing run of the proposed ready set.
      - The model completes the line in its data stage with the install and
        adds no stall.
      - ``make model`` (pipeline model), ``install_atomic`` (bank unit)
+
+Findings of the unit boundary review
+------------------------------------
+
+The change that registers every signal between two units on one side
+("Unit boundaries" in the microarchitecture document) was reviewed in the
+same way before its RTL was written. The reviewer worked each case through
+the specification cycle by cycle and recomputed the budgets that depend on
+the credit loops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A releasing CU holds 16 dirty lines, all in the flag's bank, at
+       ``xbar_depth`` 1. It has one reserved and one normal slot to that
+       bank, so its lines leave in pairs once per credit loop. The boundary
+       registers lengthen the loop by three cycles and the fixed path by
+       six, and the promoted acquire takes about 116 cycles against
+       48 + 4 x 16 = 112.
+     - high
+     - The reserved request lane has two slots per pair, and a sender may
+       spend a registered credit pulse in the cycle it sees it.
+     - ``promo_latency`` (top, 16x8)
+   * - B2
+     - Read literally, the bank's response output register was free only in
+       the cycle after its flit was sent, so a bank could send one response
+       every two cycles, which caps random hits at 50%.
+     - medium
+     - The register loads again in the cycle its flit is on the wire. The
+       credit return is named after the crossbar's output register for the
+       L1.
+     - ``l2_hit_random`` (top, 16x8)
+   * - B3
+     - All 64 MSHRs are ready with four targets each, so T is free one
+       cycle in five. The bank's input buffer holds two normal flits and a
+       third stands in the crossbar's offer register when a drain line
+       reaches its reserved slot. The drain line waits for all three, about
+       12 cycles.
+     - medium
+     - The input buffer sends reserved-lane flits to T first. The wait is
+       bounded by three free T cycles of normal traffic, and the
+       specification states it.
+     - ``drain_wait`` (bank unit), ``promo_drain_mshr_full`` (top)
+   * - B4
+     - The L1's ready is a flop and its front end serves fills first. A
+       request accepted in the cycle a fill reaches the front end has
+       nowhere to go and is never answered.
+     - medium
+     - The L1 takes CU requests into a two-entry buffer behind the ready.
+     - L1 unit tests with back-to-back fills under a CU stream, random
+       top-level tests (one response per request)
+   * - B5
+     - The memory port's write-back queue is held full by AWREADY, and a
+       write-back of dirty line L waits in the port's new per-bank buffer.
+       A refetch of L finds no match in the queue or the
+       outstanding-write table and reads stale memory. A drain has the
+       same blind spot.
+     - high
+     - A write-back in the port's buffer counts as handed over, reads are
+       compared with that buffer too, the port's drain covers it, and the
+       bank raises its drain request only once its write-back output
+       register is empty.
+     - memory port unit tests, ``system_writeback`` and ``maint_traffic``
+       (top)
+   * - B6
+     - An APB setup phase in the cycle the internal reset releases is
+       sampled while the control block's decode flops are still in reset,
+       and its access phase is never answered.
+     - medium
+     - An access phase whose setup phase was not decoded is decoded then
+       and answered with one wait state.
+     - control unit tests
+   * - B7
+     - The crossbar section kept reasons and figures that the change voids
+       (the packing reason, the promotion figures at depth 1 and 2, the
+       timing of the done).
+     - low
+     - The section was restated from the new figures.
+     - reading of the microarchitecture document against the README
