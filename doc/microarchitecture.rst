@@ -287,13 +287,13 @@ Bank to memory port
    * - ``drain``
      - request and done pulses
      - ``drain_done`` pulses once every write-back the bank handed over before
-       ``drain_req`` has its B response. A bank has one drain outstanding at a
-       time.
+       ``drain_req``, or in the same cycle, has its B response. A bank has one
+       drain outstanding at a time.
 
 The memory port gives every MSHR its own read ID, ``{bank within port, mshr}``,
 and writes back on one ID per bank, ``{bank within port, 6'd0}``. A read of a
-line is not sent while a write-back of the same line is queued or waiting for
-its B response.
+line is not sent while a write-back of the same line waits in the port's
+input buffer, is queued, or is waiting for its B response.
 
 L1 data cache
 -------------
@@ -610,19 +610,42 @@ whose fill is still to be merged.
 Memory port
 -----------
 
-Reads go out on one ID per MSHR, and each R beat is registered and steered
-back by its ID. Write-backs pass through an in-order queue whose data sits in
-an ``rz_ram_1r1w``, and each waits afterwards in a 128-entry outstanding-write
-table until its B response. The W burst of a write-back starts only after its
-AW.
+Each bank has two input buffers at the port (``rz_mem_in_buf``), one for
+reads and one for write-backs, of two entries each. A buffer's ready is a
+flop. While it is high the buffer takes whatever the bank offers, and the
+ready drops for the next cycle when both entries will be in use. One
+round-robin arbiter per channel picks between the heads of the two banks'
+buffers, so at most one read enters the check stage and one write-back enters
+the queue per cycle. The buffers add one cycle to a read and to a write-back,
+which is small against the memory latency, and with both banks streaming a
+port still reaches 0.5 lines per cycle for reads and for writes (``make
+test-mem``, tests ``bw_read`` and ``bw_write``).
 
-Every read is compared with the table. A read that matches a write-back is
-parked in one of four slots until exactly the write-backs it matched have
-their B responses, and later reads pass it. The compare uses the low 24
-line-address bits, so two lines 1 GiB apart may hold a read longer than needed
-but never out of order. A drain completes one cycle after the last B it needs,
-and a write-back handed over in the same cycle as the drain request is
-covered.
+Reads go out on one ID per MSHR. Each R beat is registered, and the valid of
+its bank is decoded from the ID on the way into its own flop, so fill beats
+leave the port from flops. Write-backs pass through an in-order queue whose
+data sits in an ``rz_ram_1r1w``, and each waits afterwards in a 128-entry
+outstanding-write table until its B response. A write-back takes its table
+slot when it leaves its input buffer for the queue. The W burst of a
+write-back starts only after its AW.
+
+Every read is compared with the table in the check stage. A read that matches
+a write-back is parked in one of four slots until exactly the write-backs it
+matched have their B responses, and later reads pass it. A write-back that is
+still in an input buffer has no slot yet, so a read whose line matches any
+buffered write-back stays at the head of its own buffer until that
+write-back has moved into the queue. It then finds the slot in the check
+stage and parks. For example, while AWREADY is held low the queue is full,
+and a bank that hands over a write-back of line L and a read of L in the same
+cycle keeps both in its buffers. The read leaves only after the write-back
+has its slot, and goes out on AR after L's B response. The compares use the
+low 24 line-address bits, so two lines 1 GiB apart may hold a read longer
+than needed but never out of order.
+
+A drain counts the write-backs of its bank in the table and in the bank's
+input buffer after the cycle of the request, which includes a write-back
+handed over in that cycle. B responses come back in order per bank, so the
+drain waits for that many of them and completes one cycle after the last.
 
 Walk engine and system scope
 ----------------------------

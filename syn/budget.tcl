@@ -118,22 +118,22 @@ dict set rz_budget_ports rz_l2_bank {
 
 dict set rz_budget_ports rz_mem_port {
   rst_ni         flop    flop
-  rd_valid_i     through logic
-  rd_ready_o     through logic
-  rd_i           logic   logic
-  fill_valid_o   logic   logic
+  rd_valid_i     logic   flop
+  rd_ready_o     flop    logic
+  rd_i           logic   flop
+  fill_valid_o   flop    logic
   fill_o         flop    flop
-  wb_valid_i     through logic
-  wb_ready_o     through logic
-  wb_i           logic   logic
-  drain_req_i    logic   logic
+  wb_valid_i     logic   flop
+  wb_ready_o     flop    logic
+  wb_i           logic   flop
+  drain_req_i    logic   flop
   drain_done_o   flop    logic
   axi_req_o      logic   flop
   axi_rsp_i      logic   flop
-  rd_err_valid_o flop    logic
-  rd_err_addr_o  flop    logic
-  wr_err_valid_o flop    logic
-  wr_err_addr_o  flop    logic
+  rd_err_valid_o flop    flop
+  rd_err_addr_o  flop    flop
+  wr_err_valid_o flop    flop
+  wr_err_addr_o  flop    flop
 }
 
 dict set rz_budget_ports rz_ctrl {

@@ -6,7 +6,10 @@ module rz_mem_props
     parameter int unsigned NumPortBanks = 2,
     localparam int unsigned Depth = Cfg.wbq_depth,
     localparam int unsigned NumIds = 1 << AxiIdW,
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned BankSelW = rz_clog2(NumPortBanks),
+    localparam int unsigned NumWaiting = 2,
+    localparam int unsigned WaitW = $clog2(NumWaiting + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,6 +17,9 @@ module rz_mem_props
     input logic       [NumPortBanks-1:0] wb_valid_i,
     input logic       [NumPortBanks-1:0] wb_ready_o,
     input rz_mem_wb_t                    wb_i      [NumPortBanks],
+
+    input logic                alloc_valid,
+    input logic [BankSelW-1:0] alloc_bank,
 
     input rz_axi_req_t axi_req_o,
     input rz_axi_rsp_t axi_rsp_i
@@ -71,31 +77,48 @@ module rz_mem_props
     end
   end
 
-  // Write-backs taken from the banks whose last W beat has not gone, in
-  // queue order, with the AWs sent and the beat of the head
-  wb_key_t                 entry_q[Depth];
-  logic    [   CountW-1:0] count_q;
-  logic    [   CountW-1:0] aw_sent_q;
-  logic                    beat_q;
-  logic                    accept;
-  logic    [$clog2(NumPortBanks+1)-1:0] accepts;
-  wb_key_t                 accepted;
-  logic                    aw_fire;
-  logic                    w_fire;
-  logic                    w_last_fire;
+  // Write-backs each bank handed over that have not entered the queue yet,
+  // oldest first. The port buffers at most two per bank.
+  wb_key_t                    waiting_q   [NumPortBanks] [NumWaiting + 1];
+  logic    [       WaitW-1:0] wait_count_q[NumPortBanks];
+  logic    [NumPortBanks-1:0] handover;
+  logic    [NumPortBanks-1:0] enqueue;
+  wb_key_t                    queued;
 
   always_comb begin
-    accepts  = '0;
-    accepted = '0;
     for (int unsigned b = 0; b < NumPortBanks; b++) begin
-      if (wb_valid_i[b] && wb_ready_o[b]) begin
-        accepts  = accepts + 1'b1;
-        accepted = wb_key(wb_i[b]);
+      handover[b] = wb_valid_i[b] && wb_ready_o[b];
+      enqueue[b]  = alloc_valid && (32'(alloc_bank) == b);
+    end
+    queued = waiting_q[alloc_bank][0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned b = 0; b < NumPortBanks; b++) wait_count_q[b] <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumPortBanks; b++) begin
+        if (enqueue[b]) begin
+          for (int unsigned e = 0; e < NumWaiting; e++) waiting_q[b][e] <= waiting_q[b][e+1];
+        end
+        if (handover[b]) begin
+          waiting_q[b][32'(wait_count_q[b])-32'(enqueue[b])] <= wb_key(wb_i[b]);
+        end
+        wait_count_q[b] <= wait_count_q[b] + WaitW'(handover[b]) - WaitW'(enqueue[b]);
       end
     end
   end
 
-  assign accept = (accepts != '0);
+  // Write-backs in the queue whose last W beat has not gone, in queue order,
+  // with the AWs sent and the beat of the head
+  wb_key_t              entry_q     [Depth];
+  logic    [CountW-1:0] count_q;
+  logic    [CountW-1:0] aw_sent_q;
+  logic                 beat_q;
+  logic                 aw_fire;
+  logic                 w_fire;
+  logic                 w_last_fire;
+
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign w_last_fire = w_fire && axi_req_o.w.last;
@@ -109,54 +132,60 @@ module rz_mem_props
       if (w_last_fire) begin
         for (int unsigned e = 0; e + 1 < Depth; e++) entry_q[e] <= entry_q[e+1];
       end
-      if (accept) entry_q[32'(count_q)-32'(w_last_fire)] <= accepted;
-      count_q <= count_q + CountW'(accept) - CountW'(w_last_fire);
+      if (alloc_valid) entry_q[32'(count_q)-32'(w_last_fire)] <= queued;
+      count_q   <= count_q + CountW'(alloc_valid) - CountW'(w_last_fire);
       aw_sent_q <= aw_sent_q + CountW'(aw_fire) - CountW'(w_last_fire);
       if (w_fire) beat_q <= !axi_req_o.w.last;
     end
   end
 
-  // One read per ID, one write-back taken per cycle and only into a slot
-  // whose last beat has gone, and AW and W in queue order with the data the
-  // bank handed over
+  // One read per ID. A bank hands over a write-back only while it has fewer
+  // than two waiting, and the queue takes the oldest waiting write-back of a
+  // bank, one a cycle, only into a slot whose last beat has gone. AW and W
+  // leave in queue order with the data the bank handed over.
   logic ar_ok;
-  logic accept_ok;
+  logic handover_ok;
+  logic enqueue_ok;
   logic aw_ok;
   logic w_ok;
 
+  always_comb begin
+    handover_ok = 1'b1;
+    for (int unsigned b = 0; b < NumPortBanks; b++) begin
+      if (handover[b] && (32'(wait_count_q[b]) >= NumWaiting)) handover_ok = 1'b0;
+    end
+  end
+
   assign ar_ok = !ar_fire || !reading_q[axi_req_o.ar.id];
-  assign accept_ok = (accepts <= 1) &&
-      (!accept || (32'(count_q) - 32'(w_last_fire) < Depth));
+  assign enqueue_ok = !alloc_valid || ((wait_count_q[alloc_bank] != '0) &&
+      (32'(count_q) - 32'(w_last_fire) < Depth));
   assign aw_ok = !aw_fire || ((aw_sent_q < count_q) &&
       (axi_req_o.aw.addr[AddrW-1:OffsetW] == entry_q[aw_sent_q].line));
-  assign w_ok = !w_fire || ((aw_sent_q != '0) && (axi_req_o.w.last == beat_q) &&
-      (beat_key(axi_req_o.w.data, axi_req_o.w.strb) == entry_q[0].beat[beat_q]));
+  assign w_ok = !w_fire || ((aw_sent_q != '0) && (axi_req_o.w.last == beat_q) && (beat_key(
+      axi_req_o.w.data, axi_req_o.w.strb
+  ) == entry_q[0].beat[beat_q]));
 
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
       assert (ar_ok);
-      assert (accept_ok);
+      assert (handover_ok);
+      assert (enqueue_ok);
       assert (aw_ok);
       assert (w_ok);
     end
   end
 `else
   one_read_per_id_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> !reading_q[axi_req_o.ar.id]);
-  one_accept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accepts <= 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_ok);
+  two_waiting_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handover_ok);
   wb_slot_freed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> 32'(count_q) - 32'(w_last_fire) < Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enqueue_ok);
   aw_in_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_fire |-> (aw_sent_q < count_q) &&
-      (axi_req_o.aw.addr[AddrW-1:OffsetW] == entry_q[aw_sent_q].line));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_ok);
   w_in_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_fire |-> (aw_sent_q != '0) && (axi_req_o.w.last == beat_q) &&
-      (beat_key(axi_req_o.w.data, axi_req_o.w.strb) == entry_q[0].beat[beat_q]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_ok);
 `endif
 
 endmodule
@@ -164,6 +193,4 @@ endmodule
 bind rz_mem_port rz_mem_props #(
     .Cfg(Cfg),
     .NumPortBanks(NumPortBanks)
-) u_mem_props (
-    .*
-);
+) u_mem_props (.*);

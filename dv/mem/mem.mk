@@ -9,10 +9,13 @@ MEM_SEED ?= 1
 
 # Builds are named banks-per-port x wbq_depth. A one-bank port has only 64
 # read IDs behind it, so read bandwidth is measured on two-bank builds only.
+# raw_same_cycle holds one bank off while the other hands over, so it needs
+# two banks.
 MEM_BUILDS := 2x16 1x16 2x8 2x24
-MEM_TESTS_2x16 := random raw drain sparse errors reset bw_read bw_write
-MEM_TESTS_1x16 := random raw drain sparse errors reset bw_write
-MEM_TESTS_2x8 := random sparse bw_write
+MEM_TESTS_2x16 := random raw raw_same_cycle drain drain_same_cycle sparse errors reset bw_read \
+  bw_write
+MEM_TESTS_1x16 := random raw drain drain_same_cycle sparse errors reset bw_write
+MEM_TESTS_2x8 := random raw_same_cycle drain_same_cycle sparse bw_write
 MEM_TESTS_2x24 := random sparse bw_write
 
 MEM_BINARIES := $(foreach b,$(MEM_BUILDS),$(MEM_BUILD)/$(b)/Vtb_rz_mem_port)

@@ -26,11 +26,15 @@ module tb_rz_mem_port
   typedef logic [LineW-1:0] data_t;
   typedef logic [LineBytes-1:0] strb_t;
 
+  // OP_WB_READ offers a write-back and a read of one line in the same cycle,
+  // and OP_WB_DRAIN a write-back and a drain request
   typedef enum int {
     OP_READ,
     OP_WB,
     OP_DRAIN,
-    OP_IDLE
+    OP_IDLE,
+    OP_WB_READ,
+    OP_WB_DRAIN
   } op_kind_e;
 
   typedef struct {
@@ -232,6 +236,13 @@ module tb_rz_mem_port
   int unsigned     rd_err_reports = 0;
   int unsigned     wr_err_reports = 0;
 
+  // Handover cycles by line, whether the other bank was held off at a
+  // write-back's handover, and drains requested with a handover
+  longint unsigned wb_hand_cycle          [      line_t];
+  longint unsigned rd_hand_cycle          [      line_t];
+  bit              other_held_at_wb       [      line_t];
+  int unsigned     drains_with_handover   [NumPortBanks];
+
   // Reset handling
   longint unsigned release_cycle = 0;
   longint unsigned first_rd_accept = 0;
@@ -376,6 +387,10 @@ module tb_rz_mem_port
         pend_line[bank].push_back(wb[bank].line);
         pend_cycle[bank].push_back(cycle);
         handed[bank]++;
+        wb_hand_cycle[wb[bank].line] = cycle;
+        other_held_at_wb[wb[bank].line] = (NumPortBanks > 1) && wb_valid[1-bank]
+            && !wb_ready[1-bank];
+        if (drain_req[bank]) drains_with_handover[bank]++;
       end
 
       // Drain request, covering this edge's handover
@@ -393,6 +408,7 @@ module tb_rz_mem_port
         mshr_expect[bank][mshr] = shadow_mem.exists(rd[bank].line) ? shadow_mem[rd[bank].line] :
             initial_data(rd[bank].line);
         mshr_req_cycle[bank][mshr] = cycle;
+        rd_hand_cycle[rd[bank].line] = cycle;
       end
 
       // Fill beats
@@ -687,6 +703,25 @@ module tb_rz_mem_port
           end
           OP_DRAIN: begin
             if (!drain_out[bank]) begin
+              issue_drain = 1'b1;
+              void'(ops[bank].pop_front());
+            end
+          end
+          OP_WB_READ: begin
+            if (!rd_held && !wb_held && mshrs_busy[bank] < NumMshrs && !reading[bank].exists(
+                    op.line
+                )) begin
+              issue_rd = 1'b1;
+              rd_line_next = op.line;
+              issue_wb = 1'b1;
+              wb_op = op;
+              void'(ops[bank].pop_front());
+            end
+          end
+          OP_WB_DRAIN: begin
+            if (!wb_held && !drain_out[bank] && !reading[bank].exists(op.line)) begin
+              issue_wb = 1'b1;
+              wb_op = op;
               issue_drain = 1'b1;
               void'(ops[bank].pop_front());
             end
@@ -1008,6 +1043,130 @@ module tb_rz_mem_port
     final_checks();
   endtask
 
+  // Wait until a bank offers a write-back that the port does not take
+  task automatic wait_wb_held(int unsigned bank, int unsigned limit);
+    int unsigned waited = 0;
+    while (!(wb_valid[bank] && !wb_ready[bank]) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(wb_valid[bank] && !wb_ready[bank])) fail($sformatf("bank %0d never held off", bank));
+  endtask
+
+  // A bank offers a write-back and a read of one line in the same cycle. In
+  // the first rounds W is stalled, so the queue is full and the other bank's
+  // write-back buffer is full too, and the write-back waits in its own input
+  // buffer. The read must not leave before the write-back's B.
+  task automatic test_raw_same_cycle();
+    line_t target;
+    line_t filler;
+
+    set_backpressure();
+    jitter = 0;
+    for (int round = 0; round < 4; round++) begin
+      bit stalled = (round < 2);
+      int unsigned bank = round % 2;
+      int unsigned other = 1 - bank;
+
+      target = line_t'(34'h0_0000_2000 + round * 64);
+      target[0] = 1'(bank);
+      if (stalled) begin
+        w_ready_pct = 0;
+        for (int idx = 0; idx < int'(WbqDepth) + 3; idx++) begin
+          filler = line_t'(34'h0_0001_0000 + round * 256 + idx * 2);
+          filler[0] = 1'(other);
+          ops[other].push_back(make_op(OP_WB, filler));
+        end
+        wait_wb_held(other, 2000);
+        repeat (4) @(posedge clk);
+      end
+      ops[bank].push_back(make_op(OP_WB_READ, target));
+
+      if (stalled) begin
+        repeat (60) @(posedge clk);
+        if (!wb_hand_cycle.exists(target) || !rd_hand_cycle.exists(target)) begin
+          fail($sformatf("round %0d: write-back or read of %h not taken", round, target));
+        end else if (!other_held_at_wb[target]) begin
+          fail($sformatf("round %0d: bank %0d was not held off at the handover", round, other));
+        end
+        if (ar_cycle_of_line.exists(target)) begin
+          fail($sformatf("round %0d: read of %h sent while its write-back waits", round, target));
+        end
+        w_ready_pct = 70;
+      end
+
+      wait_idle(5000);
+      if (!wb_hand_cycle.exists(target) || !rd_hand_cycle.exists(target)) begin
+        fail($sformatf("round %0d: write-back or read of %h not taken", round, target));
+      end else if (wb_hand_cycle[target] != rd_hand_cycle[target]) begin
+        fail($sformatf("round %0d: write-back and read of %h taken in different cycles", round,
+                       target));
+      end else if (!ar_cycle_of_line.exists(target) || !b_cycle_of_line.exists(target)) begin
+        fail($sformatf("round %0d: read or write of %h never reached AXI", round, target));
+      end else if (ar_cycle_of_line[target] <= b_cycle_of_line[target]) begin
+        fail($sformatf("round %0d: read of %h sent before the B of its write-back", round, target));
+      end
+      ar_cycle_of_line.delete();
+      b_cycle_of_line.delete();
+    end
+    final_checks();
+  endtask
+
+  // A drain request comes in the cycle a write-back is taken into the input
+  // buffer: with the queue full, so the write-back stays in the buffer, with
+  // the port idle, and right behind a write-back that leaves the buffer in
+  // that cycle. The drain must wait for the write-back's B.
+  task automatic test_drain_same_cycle();
+    int unsigned drains_before;
+    int unsigned with_before;
+    line_t line;
+
+    set_backpressure();
+    for (int round = 0; round < 3 * NumPortBanks; round++) begin
+      int unsigned bank = round % NumPortBanks;
+      int unsigned kind = round / NumPortBanks;
+
+      drains_before = drains_done;
+      with_before = drains_with_handover[bank];
+      line = pick_line(bank);
+      if (kind == 0) begin
+        w_ready_pct = 0;
+        for (int idx = 0; idx < int'(WbqDepth); idx++) begin
+          ops[bank].push_back(make_op(OP_WB, pick_line(bank)));
+        end
+        ops[bank].push_back(make_op(OP_WB_DRAIN, line));
+        repeat (int'(WbqDepth) + 40) @(posedge clk);
+        if (drains_done != drains_before) fail($sformatf("bank %0d drain done with W stalled", bank));
+        w_ready_pct = 70;
+      end else if (kind == 1) begin
+        ops[bank].push_back(make_op(OP_WB_DRAIN, line));
+      end else begin
+        ops[bank].push_back(make_op(OP_WB, pick_line(bank)));
+        ops[bank].push_back(make_op(OP_WB_DRAIN, line));
+      end
+      wait_idle(5000);
+      if (drains_with_handover[bank] != with_before + 1) begin
+        fail($sformatf("round %0d: drain and write-back not taken in one cycle", round));
+      end
+      if (drains_done != drains_before + 1) fail($sformatf("round %0d: drain did not finish", round));
+    end
+
+    // Both banks at once, and at random
+    if (NumPortBanks > 1) begin
+      for (int bank = 0; bank < NumPortBanks; bank++) begin
+        ops[bank].push_back(make_op(OP_WB_DRAIN, pick_line(bank)));
+      end
+      wait_idle(5000);
+    end
+    wb_pct = 30;
+    rd_pct = 20;
+    drain_permille = 30;
+    repeat (4000) @(posedge clk);
+    final_checks();
+    $display("  %0d drains, %0d with a write-back in the same cycle", drains_done,
+             drains_with_handover.sum());
+  endtask
+
   task automatic test_bandwidth(bit writes);
     real rate;
     ar_ready_pct = 100;
@@ -1049,6 +1208,8 @@ module tb_rz_mem_port
       "random": test_random(20000);
       "raw": test_raw();
       "drain": test_drain();
+      "raw_same_cycle": test_raw_same_cycle();
+      "drain_same_cycle": test_drain_same_cycle();
       "errors": test_errors();
       "sparse": test_sparse();
       "reset": test_reset();

@@ -35,8 +35,10 @@ module rz_mem_owt
     output logic [     Depth-1:0] lookup_match_o,
     output logic [     Depth-1:0] slot_valid_o,
 
-    // Drain
+    // Drain, with the write-backs each bank's input buffer holds after this
+    // cycle
     input  logic [NumPortBanks-1:0] drain_req_i,
+    input  logic [             1:0] held_count_i[NumPortBanks],
     output logic [NumPortBanks-1:0] drain_done_o,
 
     // Write error report
@@ -55,6 +57,7 @@ module rz_mem_owt
   logic [       SlotW-1:0] tail_q         [NumPortBanks];
   logic [      CountW-1:0] bank_count_q   [NumPortBanks];
   logic [      CountW-1:0] bank_count_next[NumPortBanks];
+  logic [      CountW-1:0] drain_count    [NumPortBanks];
   logic [      CountW-1:0] drain_left_q   [NumPortBanks];
   logic [NumPortBanks-1:0] drain_done_q;
 
@@ -76,7 +79,7 @@ module rz_mem_owt
   // leaves at Depth-1 and up, because a plain loop maps to a chain through
   // every slot that does not fit in the cycle.
   logic [2*Depth-2:0] node_free;
-  logic [SlotW-1:0]   node_slot [2*Depth-1];
+  logic [  SlotW-1:0] node_slot [2*Depth-1];
 
   for (genvar slot = 0; slot < Depth; slot++) begin : g_leaf
     assign node_free[Depth-1+slot] = !valid_q[slot];
@@ -141,14 +144,19 @@ module rz_mem_owt
       end
     end
 
-    // A write handed over in the same cycle as the request is covered too.
+    // A drain waits for every write-back of its bank in the table and in the
+    // input buffer, including one handed over in the same cycle as the
+    // request. They all retire ahead of anything handed over later, because B
+    // responses come back in order per bank.
+    assign drain_count[bank] = bank_count_next[bank] + CountW'(held_count_i[bank]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         drain_left_q[bank] <= '0;
         drain_done_q[bank] <= 1'b0;
       end else if (drain_req_i[bank]) begin
-        drain_left_q[bank] <= bank_count_next[bank];
-        drain_done_q[bank] <= (bank_count_next[bank] == '0);
+        drain_left_q[bank] <= drain_count[bank];
+        drain_done_q[bank] <= (drain_count[bank] == '0);
       end else if ((drain_left_q[bank] != '0) && bank_retire[bank]) begin
         drain_left_q[bank] <= drain_left_q[bank] - 1'b1;
         drain_done_q[bank] <= (drain_left_q[bank] == CountW'(1));
@@ -184,6 +192,16 @@ module rz_mem_owt
 
 `ifndef SYNTHESIS
   logic [CountW-1:0] bank_count_sum;
+  logic [       1:0] held_count_q   [NumPortBanks];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned bank = 0; bank < NumPortBanks; bank++) held_count_q[bank] <= '0;
+    end else begin
+      held_count_q <= held_count_i;
+    end
+  end
+
   always_comb begin
     bank_count_sum = '0;
     for (int unsigned bank = 0; bank < NumPortBanks; bank++) begin
@@ -220,7 +238,7 @@ module rz_mem_owt
         drain_req_i[bank] |-> (drain_left_q[bank] == '0));
     drain_within_count_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        drain_left_q[bank] <= bank_count_q[bank]);
+        drain_left_q[bank] <= bank_count_q[bank] + CountW'(held_count_q[bank]));
   end
 `endif
 

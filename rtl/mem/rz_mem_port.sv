@@ -1,8 +1,10 @@
-// AXI4 memory port shared by up to two L2 banks. Reads go out on one ID per
-// MSHR and their beats are steered back by ID, so they complete in any order.
-// Write-backs pass through an in-order queue and then wait in the
-// outstanding-write table until B, and a read of a line is held while a
-// write-back of that line is in either place.
+// AXI4 memory port shared by up to two L2 banks. Each bank's reads and
+// write-backs first land in two-entry input buffers behind flop readies. Reads
+// go out on one ID per MSHR and their beats are steered back by ID, so they
+// complete in any order. Write-backs pass through an in-order queue and then
+// wait in the outstanding-write table until B, and a read of a line is held
+// while a write-back of that line is in an input buffer, the queue or the
+// table.
 module rz_mem_port
   import rz_pkg::*;
 #(
@@ -57,36 +59,92 @@ module rz_mem_port
   localparam logic [2:0] BurstSize = 3'd5;
   localparam logic [3:0] AxCache = 4'b0011;
 
-  logic                  enable_q;
+  logic                         enable_q;
+
+  // Input buffers
+  logic    [  NumPortBanks-1:0] rd_head_valid;
+  logic    [  NumPortBanks-1:0] rd_pop;
+  mem_rd_t                      rd_head       [  NumPortBanks];
+  logic    [  NumPortBanks-1:0] wb_head_valid;
+  logic    [  NumPortBanks-1:0] wb_pop;
+  mem_wb_t                      wb_head       [  NumPortBanks];
+  logic    [               1:0] wb_held_valid [  NumPortBanks];
+  mem_wb_t                      wb_held       [  NumPortBanks] [2];
+  logic    [               1:0] wb_held_count [  NumPortBanks];
+  logic    [2*NumPortBanks-1:0] held_valid;
+  logic    [    HazardTagW-1:0] held_tag      [2*NumPortBanks];
 
   // Read path
-  logic                  ar_valid;
-  logic [    AxiIdW-1:0] ar_id;
-  logic [ LineAddrW-1:0] ar_line;
-  logic [HazardTagW-1:0] lookup_tag;
-  logic [  OwtDepth-1:0] lookup_match;
-  logic [  OwtDepth-1:0] slot_valid;
+  logic                         ar_valid;
+  logic    [        AxiIdW-1:0] ar_id;
+  logic    [     LineAddrW-1:0] ar_line;
+  logic    [    HazardTagW-1:0] lookup_tag;
+  logic    [      OwtDepth-1:0] lookup_match;
+  logic    [      OwtDepth-1:0] slot_valid;
 
   // Write path
-  logic                  alloc_valid;
-  logic                  alloc_ready;
-  logic [  BankSelW-1:0] alloc_bank;
-  logic [ LineAddrW-1:0] alloc_line;
-  logic                  aw_valid;
-  logic [  BankSelW-1:0] aw_bank;
-  logic [ LineAddrW-1:0] aw_line;
-  logic                  w_valid;
-  logic [     BeatW-1:0] w_data;
-  logic [   BeatW/8-1:0] w_strb;
-  logic                  w_last;
-  logic                  b_fire;
-  logic [  BankSelW-1:0] b_bank;
-  logic                  b_err;
+  logic                         alloc_valid;
+  logic                         alloc_ready;
+  logic    [      BankSelW-1:0] alloc_bank;
+  logic    [     LineAddrW-1:0] alloc_line;
+  logic                         aw_valid;
+  logic    [      BankSelW-1:0] aw_bank;
+  logic    [     LineAddrW-1:0] aw_line;
+  logic                         w_valid;
+  logic    [         BeatW-1:0] w_data;
+  logic    [       BeatW/8-1:0] w_strb;
+  logic                         w_last;
+  logic                         b_fire;
+  logic    [      BankSelW-1:0] b_bank;
+  logic                         b_err;
 
-  // Readies stay low until the first edge after reset
+  // AXI response readies stay low until the first edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) enable_q <= 1'b0;
     else enable_q <= 1'b1;
+  end
+
+  // Input buffers
+  for (genvar bank = 0; bank < NumPortBanks; bank++) begin : g_bank
+    // The read buffer's entries and count are not needed.
+    /* verilator lint_off PINCONNECTEMPTY */
+    rz_mem_in_buf #(
+        .data_t(mem_rd_t)
+    ) u_rd_buf (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (rd_valid_i[bank]),
+        .ready_o      (rd_ready_o[bank]),
+        .data_i       (rd_i[bank]),
+        .head_valid_o (rd_head_valid[bank]),
+        .head_o       (rd_head[bank]),
+        .pop_i        (rd_pop[bank]),
+        .entry_valid_o(),
+        .entry_o      (),
+        .count_next_o ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    rz_mem_in_buf #(
+        .data_t(mem_wb_t)
+    ) u_wb_buf (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .valid_i      (wb_valid_i[bank]),
+        .ready_o      (wb_ready_o[bank]),
+        .data_i       (wb_i[bank]),
+        .head_valid_o (wb_head_valid[bank]),
+        .head_o       (wb_head[bank]),
+        .pop_i        (wb_pop[bank]),
+        .entry_valid_o(wb_held_valid[bank]),
+        .entry_o      (wb_held[bank]),
+        .count_next_o (wb_held_count[bank])
+    );
+
+    for (genvar entry = 0; entry < 2; entry++) begin : g_held
+      assign held_valid[2*bank+entry] = wb_held_valid[bank][entry];
+      assign held_tag[2*bank+entry]   = wb_held[bank][entry].line[HazardTagW-1:0];
+    end
   end
 
   // Reads
@@ -101,9 +159,11 @@ module rz_mem_port
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (enable_q),
-      .rd_valid_i    (rd_valid_i),
-      .rd_ready_o    (rd_ready_o),
-      .rd_i          (rd_i),
+      .head_valid_i  (rd_head_valid),
+      .pop_o         (rd_pop),
+      .head_i        (rd_head),
+      .held_valid_i  (held_valid),
+      .held_tag_i    (held_tag),
       .fill_valid_o  (fill_valid_o),
       .fill_o        (fill_o),
       .lookup_tag_o  (lookup_tag),
@@ -130,10 +190,9 @@ module rz_mem_port
   ) u_wbq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .enable_i     (enable_q),
-      .wb_valid_i   (wb_valid_i),
-      .wb_ready_o   (wb_ready_o),
-      .wb_i         (wb_i),
+      .head_valid_i (wb_head_valid),
+      .pop_o        (wb_pop),
+      .head_i       (wb_head),
       .alloc_valid_o(alloc_valid),
       .alloc_ready_i(alloc_ready),
       .alloc_bank_o (alloc_bank),
@@ -177,6 +236,7 @@ module rz_mem_port
       .lookup_match_o(lookup_match),
       .slot_valid_o  (slot_valid),
       .drain_req_i   (drain_req_i),
+      .held_count_i  (wb_held_count),
       .drain_done_o  (drain_done_o),
       .err_valid_o   (wr_err_valid_o),
       .err_addr_o    (wr_err_addr_o)

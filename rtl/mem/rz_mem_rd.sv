@@ -1,9 +1,9 @@
-// Read path of one memory port. Line reads from the banks are taken
-// round-robin into a check stage that compares the line with every slot of
-// the outstanding-write table. A read that hits a write-back of its line is
-// parked with a mask of the slots it waits for and leaves once they are all
-// freed, while reads behind it carry on. R beats are registered and steered
-// to their bank by ID.
+// Read path of one memory port. Line reads wait in the banks' input buffers
+// and are taken round-robin into a check stage that compares the line with
+// every slot of the outstanding-write table. A read that hits a write-back of
+// its line is parked with a mask of the slots it waits for and leaves once
+// they are all freed, while reads behind it carry on. R beats are registered
+// and steered to their bank by ID.
 module rz_mem_rd
   import rz_pkg::*;
 #(
@@ -13,7 +13,8 @@ module rz_mem_rd
     parameter int unsigned NumPark = 4,
     parameter type mem_rd_t = rz_mem_rd_t,
     parameter type mem_fill_t = rz_mem_fill_t,
-    localparam int unsigned NumIds = 1 << AxiIdW
+    localparam int unsigned NumIds = 1 << AxiIdW,
+    localparam int unsigned NumHeld = 2 * NumPortBanks
 ) (
     input logic clk_i,
     // Assertions read rst_ni, which lint takes for a synchronous use.
@@ -22,10 +23,16 @@ module rz_mem_rd
     /* verilator lint_on SYNCASYNCNET */
     input logic enable_i,
 
-    // Bank side
-    input  logic      [NumPortBanks-1:0] rd_valid_i,
-    output logic      [NumPortBanks-1:0] rd_ready_o,
-    input  mem_rd_t                      rd_i        [NumPortBanks],
+    // Heads of the banks' read buffers
+    input  logic    [NumPortBanks-1:0] head_valid_i,
+    output logic    [NumPortBanks-1:0] pop_o,
+    input  mem_rd_t                    head_i      [NumPortBanks],
+
+    // Write-backs still in the banks' input buffers
+    input logic [   NumHeld-1:0] held_valid_i,
+    input logic [HazardTagW-1:0] held_tag_i  [NumHeld],
+
+    // Fill beats
     output logic      [NumPortBanks-1:0] fill_valid_o,
     output mem_fill_t                    fill_o      [NumPortBanks],
 
@@ -61,6 +68,8 @@ module rz_mem_rd
   } ar_entry_t;
 
   // Bank arbitration
+  logic      [NumPortBanks-1:0] held_block;
+  logic      [NumPortBanks-1:0] eligible;
   logic      [NumPortBanks-1:0] grant;
   logic      [    BankSelW-1:0] grant_idx;
   logic                         grant_valid;
@@ -92,7 +101,8 @@ module rz_mem_rd
   ar_entry_t                    ar_head;
 
   // R beats
-  logic                         r_valid_q;
+  logic      [NumPortBanks-1:0] fill_valid_q;
+  logic                         r_valid;
   logic      [      AxiIdW-1:0] r_id_q;
   logic      [       BeatW-1:0] r_data_q;
   logic                         r_err_q;
@@ -102,13 +112,28 @@ module rz_mem_rd
   logic                         err_pending_q;
   logic      [   LineAddrW-1:0] err_line;
 
+  // A write-back still in an input buffer has no table slot yet, so a read of
+  // its line waits in its own buffer until the write-back has moved on.
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumPortBanks; bank++) begin
+      held_block[bank] = 1'b0;
+      for (int unsigned held = 0; held < NumHeld; held++) begin
+        if (held_valid_i[held] && (held_tag_i[held] == head_i[bank].line[HazardTagW-1:0])) begin
+          held_block[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign eligible = head_valid_i & ~held_block;
+
   // Bank arbitration
   rz_rr_arb #(
       .N(NumPortBanks)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (rd_valid_i),
+      .req_i        (eligible),
       .advance_i    (take),
       .grant_o      (grant),
       .grant_idx_o  (grant_idx),
@@ -116,11 +141,11 @@ module rz_mem_rd
   );
 
   // The check stage moves only when both the park slots and the AR queue
-  // have room, so the slot compare stays off the path to rd_ready_o.
+  // have room, so the slot compare stays off the path to the buffers.
   assign check_moves = ar_push_ready && !park_release && (park_free != '0);
   assign check_free = !check_valid_q || check_moves;
-  assign take = grant_valid && check_free && enable_i;
-  assign rd_ready_o = grant & {NumPortBanks{check_free && enable_i}};
+  assign take = grant_valid && check_free;
+  assign pop_o = grant & {NumPortBanks{check_free}};
 
   // Check stage
   assign lookup_tag_o = check_q.line[HazardTagW-1:0];
@@ -135,8 +160,8 @@ module rz_mem_rd
     end else if (check_free) begin
       check_valid_q <= take;
       if (take) begin
-        check_q.id   <= AxiIdW'({grant_idx, rd_i[grant_idx].mshr});
-        check_q.line <= rd_i[grant_idx].line;
+        check_q.id   <= AxiIdW'({grant_idx, head_i[grant_idx].mshr});
+        check_q.line <= head_i[grant_idx].line;
       end
     end
   end
@@ -215,39 +240,22 @@ module rz_mem_rd
       .rdata_o(err_line)
   );
 
-  // R beat register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_id_q    <= '0;
-      r_err_q   <= 1'b0;
-      r_last_q  <= 1'b0;
-    end else begin
-      r_valid_q <= r_valid_i && enable_i;
-      if (r_valid_i) begin
-        r_id_q   <= r_id_i;
-        r_err_q  <= (r_resp_i == AxiRespSlverr) || (r_resp_i == AxiRespDecerr);
-        r_last_q <= r_last_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_valid_i) r_data_q <= r_data_i;
-  end
-
-  // Fill steering
+  // R beat register, with the valid already steered to its bank
   for (genvar bank = 0; bank < NumPortBanks; bank++) begin : g_fill
     logic bank_hit;
 
     if (NumPortBanks > 1) begin : g_select
-      assign bank_hit = (r_id_q[AxiIdW-1] == 1'(bank));
+      assign bank_hit = (r_id_i[AxiIdW-1] == 1'(bank));
     end else begin : g_single
       assign bank_hit = 1'b1;
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) fill_valid_q[bank] <= 1'b0;
+      else fill_valid_q[bank] <= r_valid_i && enable_i && bank_hit;
+    end
+
     always_comb begin
-      fill_valid_o[bank] = r_valid_q && bank_hit;
       fill_o[bank] = '0;
       fill_o[bank].mshr = r_id_q[MshrIdW-1:0];
       fill_o[bank].last = r_last_q;
@@ -256,8 +264,27 @@ module rz_mem_rd
     end
   end
 
+  assign fill_valid_o = fill_valid_q;
+  assign r_valid = (fill_valid_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_id_q   <= '0;
+      r_err_q  <= 1'b0;
+      r_last_q <= 1'b0;
+    end else if (r_valid_i) begin
+      r_id_q   <= r_id_i;
+      r_err_q  <= (r_resp_i == AxiRespSlverr) || (r_resp_i == AxiRespDecerr);
+      r_last_q <= r_last_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i) r_data_q <= r_data_i;
+  end
+
   // One error report per line, on its first failing beat
-  assign report = r_valid_q && r_err_q && !line_err_q[r_id_q];
+  assign report = r_valid && r_err_q && !line_err_q[r_id_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,7 +292,7 @@ module rz_mem_rd
       err_pending_q <= 1'b0;
     end else begin
       err_pending_q <= report;
-      if (r_valid_q) line_err_q[r_id_q] <= r_err_q && !r_last_q;
+      if (r_valid) line_err_q[r_id_q] <= r_err_q && !r_last_q;
     end
   end
 
@@ -280,8 +307,12 @@ module rz_mem_rd
       check_valid_q && !check_free |=> check_valid_q && $stable(
       check_q
   ));
-  one_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_ready_o));
+  one_pop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
+  pop_not_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pop_o & held_block) == '0);
+  one_fill_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fill_valid_o));
   parked_waits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_to_park |=> (park_valid_q != '0));
 `endif

@@ -1,6 +1,6 @@
-// Write-back queue of one memory port. Write-backs from the banks are taken
-// round-robin into one in-order queue, with line and strobe data in a
-// one-read one-write RAM. Each entry sends its AW first and then its two W
+// Write-back queue of one memory port. Write-backs are taken round-robin from
+// the heads of the banks' input buffers into one in-order queue, with line and
+// strobe data in a one-read one-write RAM. Each entry sends its AW first and then its two W
 // beats, and the data entry is freed when the last beat is accepted.
 module rz_mem_wbq
   import rz_pkg::*;
@@ -15,12 +15,11 @@ module rz_mem_wbq
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic enable_i,
 
-    // Bank side
-    input  logic    [NumPortBanks-1:0] wb_valid_i,
-    output logic    [NumPortBanks-1:0] wb_ready_o,
-    input  mem_wb_t                    wb_i      [NumPortBanks],
+    // Heads of the banks' write-back buffers
+    input  logic    [NumPortBanks-1:0] head_valid_i,
+    output logic    [NumPortBanks-1:0] pop_o,
+    input  mem_wb_t                    head_i      [NumPortBanks],
 
     // Outstanding-write table slot
     output logic                 alloc_valid_o,
@@ -87,19 +86,19 @@ module rz_mem_wbq
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (wb_valid_i),
+      .req_i        (head_valid_i),
       .advance_i    (accept),
       .grant_o      (grant),
       .grant_idx_o  (grant_idx),
       .grant_valid_o(grant_valid)
   );
 
-  assign space = enable_i && (count_q != CountW'(Depth)) && alloc_ready_i;
+  assign space = (count_q != CountW'(Depth)) && alloc_ready_i;
   assign accept = grant_valid && space;
-  assign wb_ready_o = grant & {NumPortBanks{space}};
+  assign pop_o = grant & {NumPortBanks{space}};
   assign alloc_valid_o = accept;
   assign alloc_bank_o = grant_idx;
-  assign alloc_line_o = wb_i[grant_idx].line;
+  assign alloc_line_o = head_i[grant_idx].line;
 
   // Write address
   assign aw_valid_o = (aw_pending_q != '0);
@@ -115,7 +114,7 @@ module rz_mem_wbq
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      line_q[alloc_ptr_q] <= wb_i[grant_idx].line;
+      line_q[alloc_ptr_q] <= head_i[grant_idx].line;
       bank_q[alloc_ptr_q] <= grant_idx;
     end
   end
@@ -146,7 +145,7 @@ module rz_mem_wbq
       .clk_i  (clk_i),
       .we_i   (accept),
       .waddr_i(alloc_ptr_q),
-      .wdata_i({wb_i[grant_idx].strb, wb_i[grant_idx].data}),
+      .wdata_i({head_i[grant_idx].strb, head_i[grant_idx].data}),
       .re_i   (read_fire),
       .raddr_i(read_ptr_q),
       .rdata_o(line_data)
@@ -202,8 +201,8 @@ module rz_mem_wbq
   free_needs_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_last_fire |-> (count_q > aw_pending_q + read_pending_q));
-  one_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wb_ready_o));
+  one_pop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
 `endif
 
 endmodule
