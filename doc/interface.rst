@@ -468,8 +468,10 @@ codes of OKAY, SLVERR and DECERR and never sends exclusive accesses.
 APB4 control port
 -----------------
 
-The APB4 slave has a 12-bit address, 32-bit data and no wait states.
-``PSTRB`` selects the bytes a write changes. A write with ``PPROT[0]`` low
+The APB4 slave has a 12-bit address, 32-bit data and no wait states. It
+decodes a transfer in its setup phase, so a read returns the register as it
+was in the setup phase, and a write takes effect at the edge that ends the
+access phase. ``PSTRB`` selects the bytes a write changes. A write with ``PPROT[0]`` low
 (unprivileged) is refused with ``PSLVERR`` and changes nothing, and a read is
 allowed at any ``PPROT``. An unmapped or misaligned offset answers
 ``PSLVERR``, reads zero and changes nothing. A write to a read-only register

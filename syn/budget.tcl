@@ -138,27 +138,27 @@ dict set rz_budget_ports rz_mem_port {
 
 dict set rz_budget_ports rz_ctrl {
   rst_ni                  flop    flop
-  apb_req_i               through flop
-  apb_rsp_o               through flop
+  apb_req_i               logic   flop
+  apb_rsp_o               flop    flop
   irq_o                   logic   flop
-  cfg_wcb_high_water_o    logic   logic
+  cfg_wcb_high_water_o    flop    logic
   cfg_wcb_age_limit_o     flop    logic
-  port_rd_err_valid_i     logic   flop
-  port_rd_err_addr_i      logic   flop
-  port_wr_err_valid_i     logic   flop
-  port_wr_err_addr_i      logic   flop
-  bank_err_valid_i        logic   logic
-  bank_err_addr_i         logic   flop
-  bank_err_cu_i           logic   flop
+  port_rd_err_valid_i     flop    flop
+  port_rd_err_addr_i      flop    flop
+  port_wr_err_valid_i     flop    flop
+  port_wr_err_addr_i      flop    flop
+  bank_err_valid_i        flop    logic
+  bank_err_addr_i         flop    flop
+  bank_err_cu_i           flop    flop
   l1_flush_req_o          flop    logic
   l1_flush_done_i         logic   flop
-  l1_inval_req_o          logic   logic
+  l1_inval_req_o          flop    logic
   bank_maint_req_o        flop    logic
   bank_maint_invalidate_o flop    flop
   bank_maint_done_i       logic   flop
-  event_promotion_i       flop    logic
-  event_drain_cmd_i       flop    through
-  event_evict_pending_i   flop    logic
+  event_promotion_i       flop    flop
+  event_drain_cmd_i       flop    flop
+  event_evict_pending_i   flop    flop
 }
 
 # Sets the input and output delays of every port of the unit but the clock.

@@ -21,6 +21,9 @@ extern "C" {
 #define NUM_SOURCES (2u * NUM_PORTS + NUM_BANKS)
 
 enum { OP_READ = 0, OP_WRITE = 1, OP_ERROR = 2, OP_RESET = 3, OP_DONE = 4, OP_RESET_MID = 5 };
+/* A reset ahead of an access: none, the setup phase sampled in reset, or the
+ * access phase held through a reset of two cycles */
+enum { RESET_NONE = 0, RESET_IN_SETUP = 1, RESET_IN_ACCESS = 2 };
 enum { MAINT_IDLE = 0, MAINT_L1 = 1, MAINT_BANKS = 2 };
 enum { EVT_PROMOTION = 0, EVT_DRAIN = 1, EVT_EVICT = 2, NUM_EVENTS = 3 };
 
@@ -36,8 +39,11 @@ typedef struct {
   uint32_t sources; /* error sources pulsed in the access cycle */
   uint32_t flush_done; /* L1 flush-done pulses, same cycle */
   uint32_t bank_done;  /* bank maintenance-done pulses, same cycle */
-  uint32_t events[NUM_EVENTS];
-  int early; /* events pulsed in the setup cycle, so they meet the write at the counter */
+  uint32_t events[NUM_EVENTS];       /* event pulses in the access cycle */
+  uint32_t early_events[NUM_EVENTS]; /* in the setup cycle, so they meet the write at the counter */
+  int reset;                         /* RESET_IN_SETUP or RESET_IN_ACCESS ahead of an access */
+  int has_expect;                    /* a read whose value the list states */
+  uint32_t expect;
 } op_t;
 
 /* Model state */
@@ -276,7 +282,7 @@ static void model_apply(const op_t *op) {
    * events that reach the counter with it are added on top. */
   for (int e = 0; e < NUM_EVENTS; e++) {
     if (event_clear & (1u << e)) counters[e] = 0;
-    counters[e] += ones(op->events[e]);
+    counters[e] += ones(op->events[e]) + ones(op->early_events[e]);
   }
 }
 
@@ -291,8 +297,13 @@ static op_t make(int kind, uint32_t addr, uint32_t data, uint32_t strb, uint32_t
   op.sources = sources;
   op.flush_done = 0;
   op.bank_done = 0;
-  for (int e = 0; e < NUM_EVENTS; e++) op.events[e] = 0;
-  op.early = 0;
+  for (int e = 0; e < NUM_EVENTS; e++) {
+    op.events[e] = 0;
+    op.early_events[e] = 0;
+  }
+  op.reset = RESET_NONE;
+  op.has_expect = 0;
+  op.expect = 0;
   return op;
 }
 
@@ -307,7 +318,28 @@ static op_t with_pulses(op_t op, uint32_t flush_done, uint32_t bank_done, uint32
 }
 
 static op_t with_early(op_t op) {
-  op.early = 1;
+  for (int e = 0; e < NUM_EVENTS; e++) {
+    op.early_events[e] = op.events[e];
+    op.events[e] = 0;
+  }
+  return op;
+}
+
+static op_t with_early_pulses(op_t op, uint32_t promotions, uint32_t drains, uint32_t evictions) {
+  op.early_events[EVT_PROMOTION] = promotions;
+  op.early_events[EVT_DRAIN] = drains;
+  op.early_events[EVT_EVICT] = evictions;
+  return op;
+}
+
+static op_t with_reset(op_t op, int reset) {
+  op.reset = reset;
+  return op;
+}
+
+static op_t expecting(op_t op, uint32_t value) {
+  op.has_expect = 1;
+  op.expect = value;
   return op;
 }
 
@@ -323,6 +355,10 @@ static op_t with_early(op_t op) {
 #define BANK_DONE(m) with_pulses(ERR(0), 0, (m), 0, 0, 0)
 #define EVENTS(p, d, e) with_pulses(ERR(0), 0, 0, (p), (d), (e))
 #define EARLY(op) with_early(op)
+#define EARLY_PULSES(op, p, d, e) with_early_pulses((op), (p), (d), (e))
+#define RDX(a, v) expecting(RD(a), (v))
+#define AFTER_RESET_IN_SETUP(op) with_reset((op), RESET_IN_SETUP)
+#define AFTER_RESET_IN_ACCESS(op) with_reset((op), RESET_IN_ACCESS)
 #define RESET_MID(a, d) make(OP_RESET_MID, (a), (d), 0xF, 1, 0)
 #define MAINT RZ_SCC_MAINT_CMD_OFFSET
 #define FLUSH RZ_SCC_MAINT_CMD_FLUSH_MASK
@@ -373,6 +409,22 @@ static const op_t directed[] = {
     with_pulses(WR(RZ_SCC_EVT_DRAIN_CMDS_OFFSET, 0xFFFFFFFF), 0, 0, 0, 0x81, 0),
     RD(RZ_SCC_EVT_DRAIN_CMDS_OFFSET), EARLY(with_pulses(WR(RZ_SCC_EVT_CLEAR_OFFSET, 1), 0, 0, 0x3, 0, 0)),
     RD(RZ_SCC_EVT_PROMOTIONS_OFFSET), WR(RZ_SCC_EVT_CLEAR_OFFSET, 7),
+    /* Writes and clears in the cycle events arrive. The expected values are
+     * those of the interface specification's Event counters section: events
+     * of the setup phase are added to the written value, and events of the
+     * access phase are counted at the next edge. */
+    WR(RZ_SCC_EVT_CLEAR_OFFSET, 7),
+    EARLY_PULSES(WR(RZ_SCC_EVT_PROMOTIONS_OFFSET, 0xFFFFFFFE), 0x07, 0, 0),
+    RDX(RZ_SCC_EVT_PROMOTIONS_OFFSET, 0x00000001),
+    with_pulses(WR(RZ_SCC_EVT_DRAIN_CMDS_OFFSET, 0xFFFFFFFE), 0, 0, 0, 0x07, 0),
+    RDX(RZ_SCC_EVT_DRAIN_CMDS_OFFSET, 0x00000001),
+    EARLY_PULSES(with_pulses(WRS(RZ_SCC_EVT_DET_EVICTIONS_OFFSET, 0x000000FF, 0x1), 0, 0, 0, 0, 0x30),
+                 0, 0, 0x01),
+    RDX(RZ_SCC_EVT_DET_EVICTIONS_OFFSET, 0x00000102),
+    EARLY_PULSES(with_pulses(WR(RZ_SCC_EVT_CLEAR_OFFSET, 3), 0, 0, 0x01, 0x80, 0x01), 0x03, 0x40,
+                 0),
+    RDX(RZ_SCC_EVT_PROMOTIONS_OFFSET, 3), RDX(RZ_SCC_EVT_DRAIN_CMDS_OFFSET, 2),
+    RDX(RZ_SCC_EVT_DET_EVICTIONS_OFFSET, 0x00000103), WR(RZ_SCC_EVT_CLEAR_OFFSET, 7),
     /* Per-port and per-CU error bits */
     ERR(SRC_RD(2)), RD(RZ_SCC_ERR_PORT_OFFSET), ERR(SRC_WR(1) | SRC_AMO(5) | SRC_AMO(0)),
     RD(RZ_SCC_ERR_PORT_OFFSET), RD(RZ_SCC_ERR_CU_OFFSET), WRS(RZ_SCC_ERR_PORT_OFFSET, 0xFFFF, 0x1),
@@ -426,6 +478,17 @@ static const op_t directed[] = {
     make(OP_RESET, 0, 0, 0, 0, 0), RD(RZ_SCC_ERR_STATUS_OFFSET), RD(RZ_SCC_WCB_CTRL_OFFSET),
     RD(RZ_SCC_IRQ_ENABLE_OFFSET), make(OP_RESET, 0, 0, 0, 0, 0), WR(RZ_SCC_WCB_CTRL_OFFSET, 0x7),
     RD(RZ_SCC_WCB_CTRL_OFFSET),
+    /* An access whose setup phase was sampled in reset, and one whose access
+     * phase was held through a reset, complete after one wait state with the
+     * reset values */
+    WR(RZ_SCC_WCB_CTRL_OFFSET, 0x00050003),
+    AFTER_RESET_IN_SETUP(RDX(RZ_SCC_WCB_CTRL_OFFSET, RZ_SCC_WCB_CTRL_RESET)),
+    WR(RZ_SCC_IRQ_ENABLE_OFFSET, 5),
+    AFTER_RESET_IN_ACCESS(RDX(RZ_SCC_IRQ_ENABLE_OFFSET, RZ_SCC_IRQ_ENABLE_RESET)),
+    AFTER_RESET_IN_SETUP(WR(RZ_SCC_IRQ_ENABLE_OFFSET, 6)), RD(RZ_SCC_IRQ_ENABLE_OFFSET),
+    AFTER_RESET_IN_ACCESS(WR(RZ_SCC_WCB_CTRL_OFFSET, 0x00080004)), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    AFTER_RESET_IN_ACCESS(WRU(RZ_SCC_WCB_CTRL_OFFSET, 0x00000001)), RD(RZ_SCC_WCB_CTRL_OFFSET),
+    AFTER_RESET_IN_SETUP(RD(0x040)),
 };
 
 #define NUM_DIRECTED ((int)(sizeof(directed) / sizeof(directed[0])))
@@ -444,10 +507,16 @@ static op_t random_op(void) {
   uint32_t sources;
   if (next_random() % 2u) sources = 1u << (next_random() % NUM_SOURCES);
   else sources = next_random() & ((1u << NUM_SOURCES) - 1u);
-  if (pick < 40u) return make(OP_READ, addr, 0, 0, next_random() & 7u, 0);
+  if (pick < 40u) {
+    op_t op = make(OP_READ, addr, 0, 0, next_random() & 7u, 0);
+    if (next_random() % 100u == 0) op.reset = 1 + (int)(next_random() % 2u);
+    return op;
+  }
   if (pick < 80u) {
-    return make(OP_WRITE, addr, next_random(), next_random() & 0xFu, (next_random() % 5u) ? 1u : 0u,
-                (next_random() % 3u == 0) ? sources : 0);
+    op_t op = make(OP_WRITE, addr, next_random(), next_random() & 0xFu,
+                   (next_random() % 5u) ? 1u : 0u, (next_random() % 3u == 0) ? sources : 0);
+    if (next_random() % 100u == 0) op.reset = 1 + (int)(next_random() % 2u);
+    return op;
   }
   if (pick < 99u) return make(OP_ERROR, 0, 0, 0, 0, sources ? sources : 1u);
   if (next_random() % 2u) return make(OP_RESET_MID, addr, next_random(), 0xF, 1, 0);
@@ -458,20 +527,21 @@ static op_t random_op(void) {
  * and events at random */
 static op_t add_random_pulses(op_t op) {
   if (op.kind != OP_READ && op.kind != OP_WRITE && op.kind != OP_ERROR) return op;
-  if (maint_state == MAINT_L1 && next_random() % 5u < 2u) op.flush_done = next_random() & ALL_CU & ~l1_done;
-  if (maint_state == MAINT_BANKS && next_random() % 5u < 2u)
+  /* A reset ahead of the access ends any command */
+  if (op.reset == RESET_NONE && maint_state == MAINT_L1 && next_random() % 5u < 2u) op.flush_done = next_random() & ALL_CU & ~l1_done;
+  if (op.reset == RESET_NONE && maint_state == MAINT_BANKS && next_random() % 5u < 2u)
     op.bank_done = next_random() & ALL_BANKS & ~banks_done;
   for (int e = 0; e < NUM_EVENTS; e++) {
     if (next_random() % 10u < 3u) op.events[e] = next_random() & ALL_BANKS;
+    if (op.kind != OP_ERROR && next_random() % 4u == 0) op.early_events[e] = next_random() & ALL_BANKS;
   }
-  op.early = (op.kind != OP_ERROR) && (next_random() % 4u == 0);
   return op;
 }
 
 /* Next operation for the testbench. Returns 0 when the list is done. */
 int rz_ctrl_next(int *kind, int *addr, int *data, int *strb, int *prot, int *sources,
                  int *flush_done, int *bank_done, int *promotions, int *drains, int *evictions,
-                 int *early) {
+                 int *early_promotions, int *early_drains, int *early_evictions, int *reset) {
   if (step < NUM_DIRECTED) {
     pending = directed[step];
   } else if (random_left > 0) {
@@ -492,7 +562,10 @@ int rz_ctrl_next(int *kind, int *addr, int *data, int *strb, int *prot, int *sou
   *promotions = (int)pending.events[EVT_PROMOTION];
   *drains = (int)pending.events[EVT_DRAIN];
   *evictions = (int)pending.events[EVT_EVICT];
-  *early = pending.early;
+  *early_promotions = (int)pending.early_events[EVT_PROMOTION];
+  *early_drains = (int)pending.early_events[EVT_DRAIN];
+  *early_evictions = (int)pending.early_events[EVT_EVICT];
+  *reset = pending.reset;
   return 1;
 }
 
@@ -512,12 +585,20 @@ static void check(const char *what, uint32_t got, uint32_t expected) {
 void rz_ctrl_result(int rdata, int slverr, int waits, int irq, int high_water, int age_limit,
                     int flush_reqs, int bank_reqs, int bank_invalidate, int inval_reqs) {
   int is_access = pending.kind == OP_READ || pending.kind == OP_WRITE;
-  if (pending.kind == OP_RESET || pending.kind == OP_RESET_MID) model_reset();
+  if (pending.kind == OP_RESET || pending.kind == OP_RESET_MID || pending.reset != RESET_NONE) {
+    model_reset();
+  }
+  /* Events of a setup phase that a reset follows are lost with it */
+  if (pending.reset != RESET_NONE) {
+    for (int e = 0; e < NUM_EVENTS; e++) pending.early_events[e] = 0;
+  }
   if (is_access) {
     int refused = !mapped(pending.addr) || (pending.kind == OP_WRITE && !(pending.prot & 1u));
     check("pslverr", (uint32_t)slverr, (uint32_t)refused);
-    check("wait states", (uint32_t)waits, 0);
+    /* Only an access whose setup phase the block did not see waits, once */
+    check("wait states", (uint32_t)waits, pending.reset != RESET_NONE ? 1u : 0u);
     if (pending.kind == OP_READ && !refused) check("prdata", (uint32_t)rdata, model_read(pending.addr));
+    if (pending.has_expect) check("prdata as specified", (uint32_t)rdata, pending.expect);
   }
   if (pending.kind == OP_RESET || pending.kind == OP_RESET_MID) {
     expect_flush_reqs = expect_bank_reqs = expect_bank_invalidate = expect_inval_reqs = 0;

@@ -14,6 +14,9 @@ module tb_rz_ctrl;
   localparam int OpError = 2;
   localparam int OpReset = 3;
   localparam int OpResetMid = 5;
+  localparam int ResetNone = 0;
+  localparam int ResetInSetup = 1;
+  localparam int ResetInAccess = 2;
 
   import "DPI-C" function void rz_ctrl_start();
   import "DPI-C" function int rz_ctrl_next(
@@ -28,7 +31,10 @@ module tb_rz_ctrl;
     output int promotions,
     output int drains,
     output int evictions,
-    output int early
+    output int early_promotions,
+    output int early_drains,
+    output int early_evictions,
+    output int reset
   );
   import "DPI-C" function void rz_ctrl_result(
     input int rdata,
@@ -154,10 +160,18 @@ module tb_rz_ctrl;
   endtask
 
   // Early events are pulsed in the setup cycle, so they reach their counter at
-  // the edge that ends the access phase
+  // the edge that ends the access phase. With ResetInSetup the setup phase is
+  // sampled in the last cycle of a reset, and with ResetInAccess a reset of two
+  // cycles comes in the access phase, which the requester holds through it.
+  // Wait states are counted from the end of the reset.
   task automatic apb_access(int kind, int addr, int data, int strb, int prot, int sources,
-                            int pulses[5], int early, output int rdata, output int slverr,
-                            output int waits);
+                            int pulses[5], int early[3], int reset, output int rdata,
+                            output int slverr, output int waits);
+    if (reset == ResetInSetup) begin
+      #2 rst_n = 1'b0;
+      @(posedge clk);
+      #1;
+    end
     // Setup phase
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b0;
@@ -166,19 +180,30 @@ module tb_rz_ctrl;
     apb_req.pwdata = data;
     apb_req.pstrb = (kind == OpWrite) ? 4'(strb) : 4'b0000;
     apb_req.pprot = 3'(prot);
-    if (early != 0) set_pulses(0, 0, pulses[2], pulses[3], pulses[4]);
+    set_pulses(0, 0, early[0], early[1], early[2]);
     @(posedge clk);
     #1;
+    if (reset == ResetInSetup) rst_n = 1'b1;
     // Access phase, with the errors of this operation
     apb_req.penable = 1'b1;
+    if (reset == ResetInAccess) begin
+      set_pulses(0, 0, 0, 0, 0);
+      #1 rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+      #1 rst_n = 1'b1;
+    end
     set_errors(sources);
-    if (early != 0) set_pulses(pulses[0], pulses[1], 0, 0, 0);
-    else set_pulses(pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]);
+    set_pulses(pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]);
     waits = 0;
     #3;
+    // The errors and pulses of this operation last one cycle, even with a
+    // wait state
     while (!apb_rsp.pready && waits < 8) begin
       @(posedge clk);
-      #4;
+      #1;
+      set_errors(0);
+      set_pulses(0, 0, 0, 0, 0);
+      #3;
       waits++;
     end
     rdata  = apb_rsp.prdata;
@@ -227,7 +252,8 @@ module tb_rz_ctrl;
     int slverr;
     int waits;
     int pulses[5];
-    int early;
+    int early[3];
+    int reset;
 
     apb_req = '0;
     set_errors(0);
@@ -249,14 +275,20 @@ module tb_rz_ctrl;
         pulses[2],
         pulses[3],
         pulses[4],
-        early
+        early[0],
+        early[1],
+        early[2],
+        reset
     ) != 0) begin
       rdata  = 0;
       slverr = 0;
       waits  = 0;
       case (kind)
-        OpRead, OpWrite:
-        apb_access(kind, addr, data, strb, prot, sources, pulses, early, rdata, slverr, waits);
+        OpRead, OpWrite: begin
+          apb_access(kind, addr, data, strb, prot, sources, pulses, early, reset, rdata, slverr,
+                     waits);
+          if (reset != ResetNone) resets++;
+        end
         OpError: begin
           set_errors(sources);
           set_pulses(pulses[0], pulses[1], pulses[2], pulses[3], pulses[4]);

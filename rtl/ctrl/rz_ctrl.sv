@@ -1,11 +1,11 @@
-// APB4 register block of Rizhao-SCC. Every access completes in its access
-// phase. It holds the build identification, the WCB configuration that goes
-// to every L1, and a sticky error status that captures the first AXI or
-// atomic error with its address and source and raises irq_o when enabled.
-// It also sequences the maintenance command (every L1 drains its WCB, then
-// every bank runs a full walk that ends on its memory-port drain) and sums
-// the detector events of all banks into three wrapping counters that
-// software can preset.
+// APB4 register block of Rizhao-SCC. An access is decoded in its setup
+// phase, so every access phase answers from flops with no wait state. It holds
+// the build identification, the WCB configuration that goes to every L1, and
+// a sticky error status that captures the first AXI or atomic error with its
+// address and source and raises irq_o when enabled. It also sequences the
+// maintenance command (every L1 drains its WCB, then every bank runs a full
+// walk that ends on its memory-port drain) and sums the detector events of all
+// banks into three wrapping counters that software can preset.
 module rz_ctrl
   import rz_pkg::*;
 #(
@@ -117,16 +117,39 @@ module rz_ctrl
     MaintFinish
   } maint_state_e;
 
-  logic                          active_q;
-  logic                          access;
-  logic                          write_ok;
+  // APB decode
+  logic                          setup;
+  logic                          write_allowed;
   logic                          mapped;
   logic         [          31:0] read_data;
+  logic                          access_q;
+  logic         [          31:0] prdata_q;
+  logic                          pslverr_q;
+  logic                          write_wcb_q;
+  logic                          write_maint_q;
+  logic                          write_err_port_q;
+  logic                          write_err_cu_q;
+  logic                          write_status_q;
+  logic                          write_irq_q;
+  logic         [ NumEvents-1:0] write_event_q;
+  logic                          write_event_clear_q;
 
+  // Configuration
   logic         [           4:0] high_water_q;
+  logic         [           4:0] high_water_out_q;
   logic         [          15:0] age_limit_q;
   logic         [           2:0] irq_enable_q;
 
+  // Error inputs, registered
+  logic         [  NumPorts-1:0] port_rd_err_valid_q;
+  logic         [     AddrW-1:0] port_rd_err_addr_q  [  NumPorts];
+  logic         [  NumPorts-1:0] port_wr_err_valid_q;
+  logic         [     AddrW-1:0] port_wr_err_addr_q  [  NumPorts];
+  logic         [  NumBanks-1:0] bank_err_valid_q;
+  logic         [     AddrW-1:0] bank_err_addr_q     [  NumBanks];
+  logic         [     CuIdW-1:0] bank_err_cu_q       [  NumBanks];
+
+  // Error status and capture
   logic         [           3:0] status_q;
   logic         [           2:0] capture_port_q;
   logic         [           2:0] capture_bank_q;
@@ -135,7 +158,7 @@ module rz_ctrl
   logic                          capture_valid;
 
   logic         [NumSources-1:0] source_valid;
-  logic         [     AddrW-1:0] source_addr        [NumSources];
+  logic         [     AddrW-1:0] source_addr         [NumSources];
   logic         [   SourceW-1:0] first_source;
   logic                          any_error;
   logic                          several_errors;
@@ -151,6 +174,7 @@ module rz_ctrl
   logic         [  NumPorts-1:0] port_wr_clear;
   logic         [     NumCu-1:0] cu_clear;
 
+  // Maintenance
   maint_state_e                  maint_state_q;
   logic                          maint_invalidate_q;
   logic                          maint_start;
@@ -158,11 +182,13 @@ module rz_ctrl
   logic         [  NumBanks-1:0] bank_done_q;
   logic                          l1_all_done;
   logic                          bank_all_done;
+  logic                          l1_inval_req_q;
 
-  logic         [  NumBanks-1:0] event_q            [ NumEvents];
-  logic         [          31:0] event_count_q      [ NumEvents];
+  // Events
+  logic         [  NumBanks-1:0] event_q             [ NumEvents];
+  logic         [          31:0] event_count_q       [ NumEvents];
   logic         [ NumEvents-1:0] event_clear;
-  logic         [          31:0] event_base         [ NumEvents];
+  logic         [          31:0] event_base          [ NumEvents];
 
   function automatic logic [EventCountW-1:0] ones(logic [NumBanks-1:0] pulses);
     logic [EventCountW-1:0] count;
@@ -171,13 +197,11 @@ module rz_ctrl
     return count;
   endfunction
 
-  // Ready once out of reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) active_q <= 1'b0;
-    else active_q <= 1'b1;
-  end
-
-  assign access = apb_req_i.psel && apb_req_i.penable && active_q;
+  // Setup phase. A cycle with PSEL high that does not complete an access is
+  // taken as a setup phase, so an access phase whose setup fell into reset is
+  // decoded as well and answered one cycle later.
+  assign setup = apb_req_i.psel && !(apb_req_i.penable && access_q);
+  assign write_allowed = setup && apb_req_i.pwrite && apb_req_i.pprot[0];
 
   // Read decode
   assign capture_valid = (status_q[ErrAtomic:ErrRead] != '0);
@@ -196,8 +220,8 @@ module rz_ctrl
       end
       MaintCmdOffset: read_data[MaintBusyBit] = (maint_state_q != MaintIdle);
       ErrPortOffset: begin
-        read_data[NumPorts-1:0]   = port_rd_seen_q;
-        read_data[8+:NumPorts]    = port_wr_seen_q;
+        read_data[NumPorts-1:0] = port_rd_seen_q;
+        read_data[8+:NumPorts]  = port_wr_seen_q;
       end
       ErrCuOffset: read_data[NumCu-1:0] = cu_atomic_seen_q;
       ErrStatusOffset: begin
@@ -220,47 +244,100 @@ module rz_ctrl
   end
 
   // Unprivileged writes are refused and change nothing
-  assign write_ok = access && apb_req_i.pwrite && mapped && apb_req_i.pprot[0];
-
-  always_comb begin
-    apb_rsp_o = '0;
-    apb_rsp_o.pready = active_q;
-    apb_rsp_o.prdata = apb_req_i.pwrite ? '0 : read_data;
-    apb_rsp_o.pslverr = access && (!mapped || (apb_req_i.pwrite && !apb_req_i.pprot[0]));
-  end
-
-  // Configuration registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_water_q <= HighWaterReset;
-      age_limit_q  <= AgeLimitReset;
-      irq_enable_q <= '0;
-    end else if (write_ok) begin
-      if (apb_req_i.paddr == WcbCtrlOffset) begin
-        if (apb_req_i.pstrb[0]) high_water_q <= apb_req_i.pwdata[4:0];
-        if (apb_req_i.pstrb[2]) age_limit_q[7:0] <= apb_req_i.pwdata[23:16];
-        if (apb_req_i.pstrb[3]) age_limit_q[15:8] <= apb_req_i.pwdata[31:24];
+      access_q            <= 1'b0;
+      prdata_q            <= '0;
+      pslverr_q           <= 1'b0;
+      write_wcb_q         <= 1'b0;
+      write_maint_q       <= 1'b0;
+      write_err_port_q    <= 1'b0;
+      write_err_cu_q      <= 1'b0;
+      write_status_q      <= 1'b0;
+      write_irq_q         <= 1'b0;
+      write_event_q       <= '0;
+      write_event_clear_q <= 1'b0;
+    end else begin
+      access_q <= setup;
+      prdata_q <= (setup && !apb_req_i.pwrite) ? read_data : '0;
+      pslverr_q <= setup && (!mapped || (apb_req_i.pwrite && !apb_req_i.pprot[0]));
+      write_wcb_q <= write_allowed && (apb_req_i.paddr == WcbCtrlOffset);
+      write_maint_q <= write_allowed && (apb_req_i.paddr == MaintCmdOffset);
+      write_err_port_q <= write_allowed && (apb_req_i.paddr == ErrPortOffset);
+      write_err_cu_q <= write_allowed && (apb_req_i.paddr == ErrCuOffset);
+      write_status_q <= write_allowed && (apb_req_i.paddr == ErrStatusOffset);
+      write_irq_q <= write_allowed && (apb_req_i.paddr == IrqEnableOffset);
+      for (int unsigned e = 0; e < NumEvents; e++) begin
+        write_event_q[e] <= write_allowed && (apb_req_i.paddr == EventOffset[e]);
       end
-      if (apb_req_i.paddr == IrqEnableOffset && apb_req_i.pstrb[0]) begin
-        irq_enable_q <= apb_req_i.pwdata[2:0];
-      end
+      write_event_clear_q <= write_allowed && (apb_req_i.paddr == EventClearOffset);
     end
   end
 
-  assign cfg_wcb_high_water_o = (high_water_q > HighWaterMax) ? HighWaterMax : high_water_q;
+  // Access phase
+  always_comb begin
+    apb_rsp_o = '0;
+    apb_rsp_o.pready = access_q;
+    apb_rsp_o.prdata = prdata_q;
+    apb_rsp_o.pslverr = pslverr_q;
+  end
+
+  // Configuration registers. The high-water output is clamped on its way
+  // into its own flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_water_q     <= HighWaterReset;
+      high_water_out_q <= HighWaterReset;
+      age_limit_q      <= AgeLimitReset;
+      irq_enable_q     <= '0;
+    end else begin
+      if (write_wcb_q) begin
+        if (apb_req_i.pstrb[0]) begin
+          high_water_q <= apb_req_i.pwdata[4:0];
+          high_water_out_q <= (apb_req_i.pwdata[4:0] > HighWaterMax) ? HighWaterMax :
+              apb_req_i.pwdata[4:0];
+        end
+        if (apb_req_i.pstrb[2]) age_limit_q[7:0] <= apb_req_i.pwdata[23:16];
+        if (apb_req_i.pstrb[3]) age_limit_q[15:8] <= apb_req_i.pwdata[31:24];
+      end
+      if (write_irq_q && apb_req_i.pstrb[0]) irq_enable_q <= apb_req_i.pwdata[2:0];
+    end
+  end
+
+  assign cfg_wcb_high_water_o = high_water_out_q;
   assign cfg_wcb_age_limit_o  = age_limit_q;
+
+  // Error inputs. The addresses and CUs are read only with their valids.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_rd_err_valid_q <= '0;
+      port_wr_err_valid_q <= '0;
+      bank_err_valid_q    <= '0;
+    end else begin
+      port_rd_err_valid_q <= port_rd_err_valid_i;
+      port_wr_err_valid_q <= port_wr_err_valid_i;
+      bank_err_valid_q    <= bank_err_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    port_rd_err_addr_q <= port_rd_err_addr_i;
+    port_wr_err_addr_q <= port_wr_err_addr_i;
+    bank_err_addr_q    <= bank_err_addr_i;
+    bank_err_cu_q      <= bank_err_cu_i;
+  end
 
   // Error sources
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      source_valid[port] = port_rd_err_valid_i[port];
-      source_addr[port] = port_rd_err_addr_i[port];
-      source_valid[NumPorts+port] = port_wr_err_valid_i[port];
-      source_addr[NumPorts+port] = port_wr_err_addr_i[port];
+      source_valid[port] = port_rd_err_valid_q[port];
+      source_addr[port] = port_rd_err_addr_q[port];
+      source_valid[NumPorts+port] = port_wr_err_valid_q[port];
+      source_addr[NumPorts+port] = port_wr_err_addr_q[port];
     end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      source_valid[2*NumPorts+bank] = bank_err_valid_i[bank];
-      source_addr[2*NumPorts+bank]  = bank_err_addr_i[bank];
+      source_valid[2*NumPorts+bank] = bank_err_valid_q[bank];
+      source_addr[2*NumPorts+bank]  = bank_err_addr_q[bank];
     end
   end
 
@@ -275,8 +352,7 @@ module rz_ctrl
   assign several_errors = (source_valid & (source_valid - 1'b1)) != '0;
 
   // Status, W1C with new errors winning over the clear
-  assign clear = (write_ok && (apb_req_i.paddr == ErrStatusOffset) && apb_req_i.pstrb[0]) ?
-      apb_req_i.pwdata[3:0] : 4'b0000;
+  assign clear = (write_status_q && apb_req_i.pstrb[0]) ? apb_req_i.pwdata[3:0] : 4'b0000;
   assign status_kept = status_q & ~clear;
   assign capture = any_error && (status_kept[ErrAtomic:ErrRead] == '0);
 
@@ -284,9 +360,9 @@ module rz_ctrl
     if (!rst_ni) begin
       status_q <= '0;
     end else begin
-      status_q[ErrRead] <= status_kept[ErrRead] || (port_rd_err_valid_i != '0);
-      status_q[ErrWrite] <= status_kept[ErrWrite] || (port_wr_err_valid_i != '0);
-      status_q[ErrAtomic] <= status_kept[ErrAtomic] || (bank_err_valid_i != '0);
+      status_q[ErrRead] <= status_kept[ErrRead] || (port_rd_err_valid_q != '0);
+      status_q[ErrWrite] <= status_kept[ErrWrite] || (port_wr_err_valid_q != '0);
+      status_q[ErrAtomic] <= status_kept[ErrAtomic] || (bank_err_valid_q != '0);
       status_q[ErrMulti] <= status_kept[ErrMulti] || (any_error && !capture)
           || (capture && several_errors);
     end
@@ -310,7 +386,7 @@ module rz_ctrl
         capture_port_q <= 3'(32'(first_source) - NumPorts);
       end else begin
         capture_bank_q <= 3'(32'(first_source) - 2 * NumPorts);
-        capture_cu_q   <= bank_err_cu_i[32'(first_source)-2*NumPorts];
+        capture_cu_q   <= bank_err_cu_q[32'(first_source)-2*NumPorts];
       end
     end
   end
@@ -322,7 +398,7 @@ module rz_ctrl
     cu_atomic_now = '0;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       for (int unsigned cu = 0; cu < NumCu; cu++) begin
-        if (bank_err_valid_i[bank] && (32'(bank_err_cu_i[bank]) == cu)) cu_atomic_now[cu] = 1'b1;
+        if (bank_err_valid_q[bank] && (32'(bank_err_cu_q[bank]) == cu)) cu_atomic_now[cu] = 1'b1;
       end
     end
   end
@@ -331,11 +407,11 @@ module rz_ctrl
     port_rd_clear = '0;
     port_wr_clear = '0;
     cu_clear = '0;
-    if (write_ok && (apb_req_i.paddr == ErrPortOffset)) begin
+    if (write_err_port_q) begin
       if (apb_req_i.pstrb[0]) port_rd_clear = apb_req_i.pwdata[NumPorts-1:0];
       if (apb_req_i.pstrb[1]) port_wr_clear = apb_req_i.pwdata[8+:NumPorts];
     end
-    if (write_ok && (apb_req_i.paddr == ErrCuOffset)) begin
+    if (write_err_cu_q) begin
       for (int unsigned cu = 0; cu < NumCu; cu++) begin
         if (apb_req_i.pstrb[cu/8]) cu_clear[cu] = apb_req_i.pwdata[cu];
       end
@@ -348,14 +424,14 @@ module rz_ctrl
       port_wr_seen_q   <= '0;
       cu_atomic_seen_q <= '0;
     end else begin
-      port_rd_seen_q   <= (port_rd_seen_q & ~port_rd_clear) | port_rd_err_valid_i;
-      port_wr_seen_q   <= (port_wr_seen_q & ~port_wr_clear) | port_wr_err_valid_i;
+      port_rd_seen_q   <= (port_rd_seen_q & ~port_rd_clear) | port_rd_err_valid_q;
+      port_wr_seen_q   <= (port_wr_seen_q & ~port_wr_clear) | port_wr_err_valid_q;
       cu_atomic_seen_q <= (cu_atomic_seen_q & ~cu_clear) | cu_atomic_now;
     end
   end
 
   // Maintenance command
-  assign maint_start = write_ok && (apb_req_i.paddr == MaintCmdOffset) && apb_req_i.pstrb[0] &&
+  assign maint_start = write_maint_q && apb_req_i.pstrb[0] &&
       (apb_req_i.pwdata[MaintInvalidateBit:MaintFlushBit] != '0) && (maint_state_q == MaintIdle);
   assign l1_all_done = (l1_done_q | l1_flush_done_i) == '1;
   assign bank_all_done = (bank_done_q | bank_maint_done_i) == '1;
@@ -368,9 +444,11 @@ module rz_ctrl
       bank_done_q        <= '0;
       l1_flush_req_o     <= 1'b0;
       bank_maint_req_o   <= 1'b0;
+      l1_inval_req_q     <= 1'b0;
     end else begin
       l1_flush_req_o   <= 1'b0;
       bank_maint_req_o <= 1'b0;
+      l1_inval_req_q   <= 1'b0;
       unique case (maint_state_q)
         MaintIdle: begin
           if (maint_start) begin
@@ -390,7 +468,10 @@ module rz_ctrl
         end
         MaintBanks: begin
           bank_done_q <= bank_done_q | bank_maint_done_i;
-          if (bank_all_done) maint_state_q <= MaintFinish;
+          if (bank_all_done) begin
+            maint_state_q  <= MaintFinish;
+            l1_inval_req_q <= maint_invalidate_q;
+          end
         end
         MaintFinish: maint_state_q <= MaintIdle;
         default: maint_state_q <= MaintIdle;
@@ -399,15 +480,13 @@ module rz_ctrl
   end
 
   assign bank_maint_invalidate_o = maint_invalidate_q;
-  assign l1_inval_req_o = (maint_state_q == MaintFinish) && maint_invalidate_q;
+  assign l1_inval_req_o = l1_inval_req_q;
 
   // Event counters. The bank pulses are registered first, so an event
   // reaches its counter two cycles after the pulse.
   always_comb begin
     event_clear = '0;
-    if (write_ok && (apb_req_i.paddr == EventClearOffset) && apb_req_i.pstrb[0]) begin
-      event_clear = apb_req_i.pwdata[NumEvents-1:0];
-    end
+    if (write_event_clear_q && apb_req_i.pstrb[0]) event_clear = apb_req_i.pwdata[NumEvents-1:0];
   end
 
   // A write presets the bytes under PSTRB, and the events that reach the
@@ -415,7 +494,7 @@ module rz_ctrl
   always_comb begin
     for (int unsigned e = 0; e < NumEvents; e++) begin
       event_base[e] = event_clear[e] ? 32'd0 : event_count_q[e];
-      if (write_ok && (apb_req_i.paddr == EventOffset[e])) begin
+      if (write_event_q[e]) begin
         for (int unsigned b = 0; b < 4; b++) begin
           if (apb_req_i.pstrb[b]) event_base[e][8*b+:8] = apb_req_i.pwdata[8*b+:8];
         end
@@ -440,9 +519,16 @@ module rz_ctrl
   end
 
 `ifndef SYNTHESIS
+  logic [4:0] high_water_clamped;
+
+  assign high_water_clamped = (high_water_q > HighWaterMax) ? HighWaterMax : high_water_q;
+
+  access_after_setup_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access_q |-> apb_req_i.psel && apb_req_i.penable);
   zero_wait_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_req_i.psel && apb_req_i.penable |-> apb_rsp_o.pready);
+      apb_req_i.psel && !apb_req_i.penable |=> apb_rsp_o.pready);
   setup_before_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable
@@ -450,6 +536,19 @@ module rz_ctrl
       apb_req_i.paddr
   ) && $stable(
       apb_req_i.pwrite
+  ));
+  one_write_select_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {
+        write_wcb_q,
+        write_maint_q,
+        write_err_port_q,
+        write_err_cu_q,
+        write_status_q,
+        write_irq_q,
+        write_event_q,
+        write_event_clear_q
+      }
   ));
   capture_when_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -468,8 +567,12 @@ module rz_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (bank_maint_done_i != '0) |-> (maint_state_q == MaintBanks) && !bank_maint_req_o
       && ((bank_maint_done_i & bank_done_q) == '0));
+  inval_in_finish_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l1_inval_req_o |-> (maint_state_q == MaintFinish) && maint_invalidate_q);
   high_water_out_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wcb_high_water_o <= HighWaterMax);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_wcb_high_water_o == high_water_clamped);
 `endif
 
   if (NumPorts > 8 || NumBanks > 8 || NumCu > 16) begin : g_bad_build
