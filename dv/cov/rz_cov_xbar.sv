@@ -23,8 +23,8 @@ bind rz_xbar_xpoint rz_cov_xbar_xpoint #(
 ) u_cov_xbar_xpoint (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .normal_room   (push_normal_ready),
-    .reserved_room (!reserved_valid_q),
-    .normal_level  (level_normal_o),
-    .reserved_level(level_reserved_o)
+    .normal_room   (normal_room),
+    .reserved_room (reserved_room),
+    .normal_level  (level_normal),
+    .reserved_level(head_reserved_valid_o)
 );

@@ -7,7 +7,7 @@ timeout_s=${FORMAL_TIMEOUT:-480}
 
 # Set, file, text, replacement
 faults=(
-  "xbar|rtl/xbar/rz_xbar_req_bank.sv|assign commit_normal_o   = done_retry_i ? '0 : done_normal;|assign commit_normal_o   = done_normal;"
+  "xbar|rtl/xbar/rz_xbar_req_bank.sv|assign commit_normal   = done_retry_i ? '0 : done_normal;|assign commit_normal   = done_normal;"
   "mshr|rtl/l2/rz_l2_mshr.sv|lookup_match[i] = valid_q[i] && (line_q[i] == lookup_line_i);|lookup_match[i] = valid_q[i] && filled_q[i] && (line_q[i] == lookup_line_i);"
   "tags|rtl/l2/rz_l2_tags.sv|assign tag_row_o = tag_rdata[lookup_sub_q];|assign tag_row_o = tag_rdata[lookup_sub];"
   "det|rtl/det/rz_scope_detector.sv|assign clear_mask = done_mask & ~fresh_q;|assign clear_mask = done_mask;"

@@ -11,9 +11,9 @@ module rz_xbar_formal
     input logic rst_ni,
 
     input logic     [   NumCu-1:0] cu_req_valid_i,
-    input rz_xreq_t                cu_req_i         [NumCu],
-    input logic     [   BankW-1:0] cu_req_bank_i    [NumCu],
-    input rz_lane_e                cu_req_lane_i    [NumCu],
+    input rz_xreq_t                cu_req_i         [   NumCu],
+    input logic     [   BankW-1:0] cu_req_bank_i    [   NumCu],
+    input rz_lane_e                cu_req_lane_i    [   NumCu],
     input logic     [NumBanks-1:0] bank_req_ready_i,
     input logic     [NumBanks-1:0] bank_done_valid_i,
     input logic     [   CuIdW-1:0] bank_done_cu_i   [NumBanks],
@@ -35,15 +35,15 @@ module rz_xbar_formal
       addr_w: RzDefaultCfg.addr_w
   };
 
-  logic [NumBanks-1:0] cu_req_credit_normal  [NumCu];
-  logic [NumBanks-1:0] cu_req_credit_reserved[NumCu];
-  logic [NumBanks-1:0] bank_req_valid;
-  rz_xreq_t            bank_req              [NumBanks];
-  rz_lane_e            bank_req_lane         [NumBanks];
-  logic [   NumCu-1:0] bank_rsp_credit_normal  [NumBanks];
-  logic [   NumCu-1:0] bank_rsp_credit_reserved[NumBanks];
-  logic [   NumCu-1:0] cu_rsp_valid;
-  rz_xrsp_t            cu_rsp                  [NumCu];
+  logic     [NumBanks-1:0] cu_req_credit_normal    [   NumCu];
+  logic     [NumBanks-1:0] cu_req_credit_reserved  [   NumCu];
+  logic     [NumBanks-1:0] bank_req_valid;
+  rz_xreq_t                bank_req                [NumBanks];
+  rz_lane_e                bank_req_lane           [NumBanks];
+  logic     [   NumCu-1:0] bank_rsp_credit_normal  [NumBanks];
+  logic     [   NumCu-1:0] bank_rsp_credit_reserved[NumBanks];
+  logic     [   NumCu-1:0] cu_rsp_valid;
+  rz_xrsp_t                cu_rsp                  [   NumCu];
 
   rz_xbar #(
       .Cfg(Cfg)
@@ -99,13 +99,58 @@ module rz_xbar_formal
     end
   end
 
-  // CUs send with a credit, and only drain traffic on the reserved lane
+  // Credit counters of the senders. A pulse may be spent in the cycle it
+  // arrives, which no L1 or bank does, so every sender that registers its
+  // pulses first is covered too.
+  for (genvar c = 0; c < NumCu; c++) begin : g_counter_cu
+    for (genvar b = 0; b < NumBanks; b++) begin : g_counter_bank
+      for (genvar l = 0; l < NumLanes; l++) begin : g_counter_lane
+        localparam bit Reserved = (l == int'(RZ_LANE_RESERVED));
+        localparam int unsigned ReqSlots = Reserved ? XreqReservedDepth : XbarDepth;
+        localparam int unsigned RspSlots = Reserved ? 1 : XbarDepth;
+        localparam int unsigned ReqCountW = $clog2(ReqSlots + 1);
+        localparam int unsigned RspCountW = $clog2(RspSlots + 1);
+
+        logic [ReqCountW-1:0] req_credits_q;
+        logic [RspCountW-1:0] rsp_credits_q;
+        logic                 req_send;
+        logic                 req_return;
+        logic                 rsp_send;
+        logic                 rsp_return;
+
+        assign req_send = cu_req_valid_i[c] && (cu_req_bank_i[c] == BankW'(b)) &&
+            (cu_req_lane_i[c] == rz_lane_e'(l));
+        assign req_return = (l == int'(RZ_LANE_RESERVED)) ? cu_req_credit_reserved[c][b] :
+            cu_req_credit_normal[c][b];
+        assign rsp_send = bank_rsp_valid_i[b] && (bank_rsp_cu_i[b] == CuIdW'(c)) &&
+            (bank_rsp_lane_i[b] == rz_lane_e'(l));
+        assign rsp_return = (l == int'(RZ_LANE_RESERVED)) ? bank_rsp_credit_reserved[b][c] :
+            bank_rsp_credit_normal[b][c];
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            req_credits_q <= ReqCountW'(ReqSlots);
+            rsp_credits_q <= RspCountW'(RspSlots);
+          end else begin
+            req_credits_q <= req_credits_q + ReqCountW'(req_return) - ReqCountW'(req_send);
+            rsp_credits_q <= rsp_credits_q + RspCountW'(rsp_return) - RspCountW'(rsp_send);
+          end
+        end
+
+        always_comb begin
+          if (req_send) assume ((req_credits_q != '0) || req_return);
+          if (rsp_send) assume ((rsp_credits_q != '0) || rsp_return);
+        end
+      end
+    end
+  end
+
+  // CUs send only drain traffic on the reserved lane
   for (genvar c = 0; c < NumCu; c++) begin : g_cu_env
     always_comb begin
       if (cu_req_valid_i[c]) begin
         assume (32'(cu_req_bank_i[c]) < NumBanks);
         if (cu_req_lane_i[c] == RZ_LANE_RESERVED) begin
-          assume (cu_req_credit_reserved[c][cu_req_bank_i[c]]);
           assume (((cu_req_i[c].kind == RZ_XREQ_WRITE) && cu_req_i[c].drain) ||
                   (cu_req_i[c].kind == RZ_XREQ_DRAIN_DONE));
           // Fields a reserved-lane flit does not carry are zero
@@ -114,14 +159,13 @@ module rz_xbar_formal
           if (cu_req_i[c].kind == RZ_XREQ_DRAIN_DONE) begin
             assume (cu_req_i[c].id == '0 && !cu_req_i[c].drain);
           end
-        end else begin
-          assume (cu_req_credit_normal[c][cu_req_bank_i[c]]);
         end
       end
     end
   end
 
-  // Banks report done only for flits they hold, and respond with a credit
+  // Banks report done only for flits they hold, and send drain commands
+  // alone on the reserved lane
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_env
     always_comb begin
       if (bank_done_valid_i[b]) begin
@@ -133,10 +177,7 @@ module rz_xbar_formal
         assume ((bank_rsp_lane_i[b] == RZ_LANE_RESERVED) ==
                 (bank_rsp_i[b].kind == RZ_XRSP_DRAIN_CMD));
         if (bank_rsp_lane_i[b] == RZ_LANE_RESERVED) begin
-          assume (bank_rsp_credit_reserved[b][bank_rsp_cu_i[b]]);
           assume (bank_rsp_i[b].id == '0 && !bank_rsp_i[b].err && !bank_rsp_i[b].inval);
-        end else begin
-          assume (bank_rsp_credit_normal[b][bank_rsp_cu_i[b]]);
         end
       end
     end

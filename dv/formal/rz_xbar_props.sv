@@ -69,27 +69,23 @@ module rz_xbar_props
   endfunction
 `endif
 
-  // Credits read low in the first cycle out of reset
-  logic started_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) started_q <= 1'b0;
-    else started_q <= 1'b1;
-  end
-
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
     for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
       for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-        localparam int unsigned Slots = (lane == int'(RZ_LANE_RESERVED)) ? 1 : Depth;
-        localparam int unsigned CountW = $clog2(Slots + 1);
+        localparam bit Reserved = (lane == int'(RZ_LANE_RESERVED));
+        localparam int unsigned ReqSlots = Reserved ? XreqReservedDepth : Depth;
+        localparam int unsigned RspSlots = Reserved ? 1 : Depth;
+        localparam int unsigned ReqCountW = $clog2(ReqSlots + 1);
+        localparam int unsigned RspCountW = $clog2(RspSlots + 1);
 
         // Requests of this (CU, bank, lane) that were sent and not yet committed
-        req_key_t              req_entry_q[Slots];
-        logic     [CountW-1:0] req_count_q;
-        logic                  req_send;
-        logic                  req_take;
-        logic                  req_commit;
-        logic                  req_credit;
+        req_key_t                 req_entry_q  [ReqSlots];
+        logic     [ReqCountW-1:0] req_count_q;
+        logic                     req_commit_q;
+        logic                     req_send;
+        logic                     req_take;
+        logic                     req_commit;
+        logic                     req_credit;
 
         assign req_send = cu_req_valid_i[cu] && (cu_req_bank_i[cu] == BankW'(bank)) &&
             (cu_req_lane_i[cu] == rz_lane_e'(lane));
@@ -102,22 +98,24 @@ module rz_xbar_props
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
-            req_count_q <= '0;
+            req_count_q  <= '0;
+            req_commit_q <= 1'b0;
           end else begin
+            req_commit_q <= req_commit;
             if (req_commit) begin
-              for (int unsigned s = 0; s + 1 < Slots; s++) req_entry_q[s] <= req_entry_q[s+1];
+              for (int unsigned s = 0; s + 1 < ReqSlots; s++) req_entry_q[s] <= req_entry_q[s+1];
             end
             if (req_send) req_entry_q[32'(req_count_q)-32'(req_commit)] <= req_key(cu_req_i[cu]);
-            req_count_q <= req_count_q + CountW'(req_send) - CountW'(req_commit);
+            req_count_q <= req_count_q + ReqCountW'(req_send) - ReqCountW'(req_commit);
           end
         end
 
         // Responses of this (bank, CU, lane) that were sent and not yet delivered
-        rsp_key_t              rsp_entry_q[Slots];
-        logic     [CountW-1:0] rsp_count_q;
-        logic                  rsp_send;
-        logic                  rsp_deliver;
-        logic                  rsp_credit;
+        rsp_key_t                 rsp_entry_q [RspSlots];
+        logic     [RspCountW-1:0] rsp_count_q;
+        logic                     rsp_send;
+        logic                     rsp_deliver;
+        logic                     rsp_credit;
 
         assign rsp_send = bank_rsp_valid_i[bank] && (bank_rsp_cu_i[bank] == CuIdW'(cu)) &&
             (bank_rsp_lane_i[bank] == rz_lane_e'(lane));
@@ -131,30 +129,38 @@ module rz_xbar_props
             rsp_count_q <= '0;
           end else begin
             if (rsp_deliver) begin
-              for (int unsigned s = 0; s + 1 < Slots; s++) rsp_entry_q[s] <= rsp_entry_q[s+1];
+              for (int unsigned s = 0; s + 1 < RspSlots; s++) rsp_entry_q[s] <= rsp_entry_q[s+1];
             end
-            if (rsp_send) rsp_entry_q[32'(rsp_count_q)-32'(rsp_deliver)] <= rsp_key(bank_rsp_i[bank]);
-            rsp_count_q <= rsp_count_q + CountW'(rsp_send) - CountW'(rsp_deliver);
+            if (rsp_send)
+              rsp_entry_q[32'(rsp_count_q)-32'(rsp_deliver)] <= rsp_key(bank_rsp_i[bank]);
+            rsp_count_q <= rsp_count_q + RspCountW'(rsp_send) - RspCountW'(rsp_deliver);
           end
         end
 
         // A flit the bank takes is the oldest one of its source that the
-        // bank has not committed, and a commit or delivery has a flit behind it.
-        // A credit is shown exactly while a slot is free.
+        // bank has not committed, and a commit or delivery has a flit behind
+        // it. A request credit comes back exactly in the cycle after each
+        // commit, and a response credit exactly with each delivery, so no
+        // send lands on a lane whose slots are all taken.
         logic req_take_ok;
         logic req_commit_ok;
         logic req_credit_ok;
+        logic req_room_ok;
         logic rsp_deliver_ok;
         logic rsp_credit_ok;
+        logic rsp_room_ok;
 
-        assign req_take_ok = !req_take ||
-            ((req_count_q != '0) && (req_key(bank_req_o[bank]) == req_entry_q[0]));
+        assign req_take_ok = !req_take || ((req_count_q != '0) && (req_key(
+            bank_req_o[bank]
+        ) == req_entry_q[0]));
         assign req_commit_ok = !req_commit || (req_count_q != '0);
-        assign req_credit_ok = !started_q || (req_credit == (32'(req_count_q) < Slots));
-        assign rsp_deliver_ok = !rsp_deliver ||
-            ((rsp_count_q != '0) && (rsp_key(cu_rsp_o[cu]) == rsp_entry_q[0]));
-        assign rsp_credit_ok = !started_q ||
-            (rsp_credit == (32'(rsp_count_q) - 32'(rsp_deliver) < Slots));
+        assign req_credit_ok = (req_credit == req_commit_q);
+        assign req_room_ok = !req_send || (32'(req_count_q) < ReqSlots);
+        assign rsp_deliver_ok = !rsp_deliver || ((rsp_count_q != '0) && (rsp_key(
+            cu_rsp_o[cu]
+        ) == rsp_entry_q[0]));
+        assign rsp_credit_ok = (rsp_credit == rsp_deliver);
+        assign rsp_room_ok = !rsp_send || (32'(rsp_count_q) - 32'(rsp_deliver) < RspSlots);
 
 `ifdef FORMAL
         always_comb begin
@@ -162,25 +168,35 @@ module rz_xbar_props
             assert (req_take_ok);
             assert (req_commit_ok);
             assert (req_credit_ok);
+            assert (req_room_ok);
             assert (rsp_deliver_ok);
             assert (rsp_credit_ok);
+            assert (rsp_room_ok);
           end
         end
 `else
         req_in_order_a :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            req_take |-> (req_count_q != '0) && (req_key(bank_req_o[bank]) == req_entry_q[0]));
+            req_take |-> (req_count_q != '0) && (req_key(
+            bank_req_o[bank]
+        ) == req_entry_q[0]));
         req_commit_sent_a :
         assert property (@(posedge clk_i) disable iff (!rst_ni) req_commit |-> req_count_q != '0);
         req_credit_a :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) req_credit == req_commit_q);
+        req_room_a :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            started_q |-> req_credit == (32'(req_count_q) < Slots));
+            req_send |-> 32'(req_count_q) < ReqSlots);
         rsp_in_order_a :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            rsp_deliver |-> (rsp_count_q != '0) && (rsp_key(cu_rsp_o[cu]) == rsp_entry_q[0]));
+            rsp_deliver |-> (rsp_count_q != '0) && (rsp_key(
+            cu_rsp_o[cu]
+        ) == rsp_entry_q[0]));
         rsp_credit_a :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_credit == rsp_deliver);
+        rsp_room_a :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            started_q |-> rsp_credit == (32'(rsp_count_q) - 32'(rsp_deliver) < Slots));
+            rsp_send |-> 32'(rsp_count_q) - 32'(rsp_deliver) < RspSlots);
 `endif
       end
     end

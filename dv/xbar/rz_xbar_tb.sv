@@ -22,6 +22,13 @@ module rz_xbar_tb;
   localparam int unsigned Reserved = 1;
   localparam int WatchdogCycles = 200000;
 
+  // Cycles from a credit pulse to the first flit that may spend it, for the
+  // L1 and the bank alike: the pulse register, then the output register. The
+  // bank's outcome register puts its done three cycles after it takes a flit
+  // into an empty input buffer, one more than the bank without it.
+  localparam int unsigned SenderDelay = 2;
+  localparam int unsigned BankDoneLatency = 3;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -96,6 +103,10 @@ module rz_xbar_tb;
   int unsigned rsp_pct;
   int unsigned rsp_reserved_pct;
   int          rsp_target;
+  int unsigned req_return_delay;
+  int unsigned rsp_return_delay;
+  bit          pair_mode;
+  int unsigned pair_lane;
   bit          sending;
   bit          spread_banks;
   bit          first_cycle_burst;
@@ -132,6 +143,17 @@ module rz_xbar_tb;
   bit        offer_held             [NumBanks];
   rz_xreq_t  offer_last             [NumBanks];
 
+  // Credit counters of the L1 and bank models, the cycles from which the
+  // credits on their way back may be spent, and the pulses due this cycle
+  int        req_credits            [   NumCu] [NumBanks] [2];
+  int        rsp_credits            [NumBanks] [   NumCu] [2];
+  int        req_usable             [   NumCu] [NumBanks] [2] [$];
+  int        rsp_usable             [NumBanks] [   NumCu] [2] [$];
+  bit        req_pulse_due          [   NumCu] [NumBanks] [2];
+  bit        rsp_pulse_due          [NumBanks] [   NumCu] [2];
+  bit        req_pulse_now          [   NumCu] [NumBanks] [2];
+  bit        rsp_pulse_now          [NumBanks] [   NumCu] [2];
+
   // Statistics
   int        cycle;
   int        errors;
@@ -146,6 +168,8 @@ module rz_xbar_tb;
   int        cu_delivered           [   NumCu];
   int        req_latency_max;
   int        rsp_latency_max;
+  int        req_pulse_sends        [       2];
+  int        rsp_pulse_sends        [       2];
   string     test_name;
   string     config_name;
 
@@ -201,15 +225,27 @@ module rz_xbar_tb;
     return flit;
   endfunction
 
-  function automatic int unsigned capacity(int unsigned lane);
+  function automatic int unsigned req_capacity(int unsigned lane);
+    return (lane == Reserved) ? XreqReservedDepth : XbarDepth;
+  endfunction
+
+  function automatic int unsigned rsp_capacity(int unsigned lane);
     return (lane == Reserved) ? 1 : XbarDepth;
   endfunction
 
   function automatic bit req_credit(int unsigned cu, int unsigned bank, int unsigned lane);
-    return (lane == Reserved) ? cu_credit_reserved[cu][bank] : cu_credit_normal[cu][bank];
+    return req_credits[cu][bank][lane] > 0;
   endfunction
 
   function automatic bit rsp_credit(int unsigned bank, int unsigned cu, int unsigned lane);
+    return rsp_credits[bank][cu][lane] > 0;
+  endfunction
+
+  function automatic bit req_pulse(int unsigned cu, int unsigned bank, int unsigned lane);
+    return (lane == Reserved) ? cu_credit_reserved[cu][bank] : cu_credit_normal[cu][bank];
+  endfunction
+
+  function automatic bit rsp_pulse(int unsigned bank, int unsigned cu, int unsigned lane);
     return (lane == Reserved) ? bank_credit_reserved[bank][cu] : bank_credit_normal[bank][cu];
   endfunction
 
@@ -243,6 +279,14 @@ module rz_xbar_tb;
           req_busy[bank][cu][lane] = 1'b0;
           rsp_queue[bank][cu][lane].delete();
           rsp_time[bank][cu][lane].delete();
+          req_credits[cu][bank][lane] = req_capacity(lane);
+          rsp_credits[bank][cu][lane] = rsp_capacity(lane);
+          req_usable[cu][bank][lane].delete();
+          rsp_usable[bank][cu][lane].delete();
+          req_pulse_due[cu][bank][lane] = 1'b0;
+          rsp_pulse_due[bank][cu][lane] = 1'b0;
+          req_pulse_now[cu][bank][lane] = 1'b0;
+          rsp_pulse_now[bank][cu][lane] = 1'b0;
         end
       end
     end
@@ -271,12 +315,12 @@ module rz_xbar_tb;
     if (cu_rsp_valid != '0) fail("CU response valid during reset");
     for (int unsigned cu = 0; cu < NumCu; cu++) begin
       if (cu_credit_normal[cu] != '0 || cu_credit_reserved[cu] != '0) begin
-        fail($sformatf("CU %0d request credit during reset", cu));
+        fail($sformatf("CU %0d request credit pulse during reset", cu));
       end
     end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       if (bank_credit_normal[bank] != '0 || bank_credit_reserved[bank] != '0) begin
-        fail($sformatf("bank %0d response credit during reset", bank));
+        fail($sformatf("bank %0d response credit pulse during reset", bank));
       end
     end
   endfunction
@@ -305,6 +349,7 @@ module rz_xbar_tb;
                  "CU %0d response from bank %0d lane %0d out of order or corrupt", cu, bank, lane));
           end
           if (latency > rsp_latency_max) rsp_latency_max = latency;
+          rsp_pulse_due[bank][cu][lane] = 1'b1;
           if (rsp_probe_active && cu == 0 && bank == 0 && lane == Reserved) begin
             rsp_probe_active  = 1'b0;
             rsp_probe_latency = latency;
@@ -317,26 +362,57 @@ module rz_xbar_tb;
     end
   endfunction
 
-  // Credits must match the free slots of each buffer exactly
-  function automatic void check_credits();
+  function automatic string pair_name(int unsigned cu, int unsigned bank, int unsigned lane);
+    return $sformatf("CU %0d bank %0d lane %0d", cu, bank, lane);
+  endfunction
+
+  // A request credit must come back exactly in the cycle after its commit,
+  // and a response credit exactly in the cycle its flit reaches the L1. Each
+  // pulse goes to the sender's counter once its delay has passed.
+  function automatic void check_returns();
     for (int unsigned cu = 0; cu < NumCu; cu++) begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         for (int unsigned lane = 0; lane < 2; lane++) begin
-          bit free_req;
-          bit free_rsp;
-          free_req = req_queue[cu][bank][lane].size() < capacity(lane);
-          free_rsp = rsp_queue[bank][cu][lane].size() < capacity(lane);
-          if (req_credit(cu, bank, lane) && !free_req) begin
-            fail($sformatf("request credit overrun, CU %0d bank %0d lane %0d", cu, bank, lane));
+          bit got;
+          got = req_pulse(cu, bank, lane);
+          if (got != req_pulse_due[cu][bank][lane]) begin
+            fail({
+                 got ? "request credit without a commit, " : "request credit missing, ",
+                 pair_name(cu, bank, lane)
+                 });
           end
-          if (!req_credit(cu, bank, lane) && free_req) begin
-            fail($sformatf("request credit lost, CU %0d bank %0d lane %0d", cu, bank, lane));
+          if (got) req_usable[cu][bank][lane].push_back(cycle + int'(req_return_delay));
+          req_pulse_now[cu][bank][lane] = got;
+          req_pulse_due[cu][bank][lane] = 1'b0;
+
+          got = rsp_pulse(bank, cu, lane);
+          if (got != rsp_pulse_due[bank][cu][lane]) begin
+            fail({
+                 got ? "response credit without a delivery, " : "response credit missing, ",
+                 pair_name(cu, bank, lane)
+                 });
           end
-          if (rsp_credit(bank, cu, lane) && !free_rsp) begin
-            fail($sformatf("response credit overrun, bank %0d CU %0d lane %0d", bank, cu, lane));
+          if (got) rsp_usable[bank][cu][lane].push_back(cycle + int'(rsp_return_delay));
+          rsp_pulse_now[bank][cu][lane] = got;
+          rsp_pulse_due[bank][cu][lane] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void count_returned_credits();
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          while (req_usable[cu][bank][lane].size() != 0
+                 && req_usable[cu][bank][lane][0] <= cycle) begin
+            void'(req_usable[cu][bank][lane].pop_front());
+            req_credits[cu][bank][lane]++;
           end
-          if (!rsp_credit(bank, cu, lane) && free_rsp) begin
-            fail($sformatf("response credit lost, bank %0d CU %0d lane %0d", bank, cu, lane));
+          while (rsp_usable[bank][cu][lane].size() != 0
+                 && rsp_usable[bank][cu][lane][0] <= cycle) begin
+            void'(rsp_usable[bank][cu][lane].pop_front());
+            rsp_credits[bank][cu][lane]++;
           end
         end
       end
@@ -375,6 +451,7 @@ module rz_xbar_tb;
           end else begin
             void'(req_queue[entry.cu][bank][entry.lane].pop_front());
             void'(req_time[entry.cu][bank][entry.lane].pop_front());
+            req_pulse_due[entry.cu][bank][entry.lane] = 1'b1;
             req_committed++;
             if (entry.lane == Reserved) req_reserved_committed++;
           end
@@ -427,12 +504,18 @@ module rz_xbar_tb;
       // Responses
       bank_rsp_valid[bank] = 1'b0;
       if (single_rsp && bank == single_bank) begin
-        single_rsp = 1'b0;
-        send_rsp(bank, single_cu, single_lane);
-      end else if (rsp_probe_request && bank == 0 && bank_credit_reserved[0][0]) begin
+        if (rsp_credit(bank, single_cu, single_lane)) begin
+          single_rsp = 1'b0;
+          send_rsp(bank, single_cu, single_lane);
+        end
+      end else if (rsp_probe_request && bank == 0 && rsp_credit(0, 0, Reserved)) begin
         rsp_probe_request = 1'b0;
         rsp_probe_active  = 1'b1;
         send_rsp(0, 0, Reserved);
+      end else if (pair_mode) begin
+        int unsigned cu;
+        cu = bank % NumCu;
+        if (pick(rsp_pct) && rsp_credit(bank, cu, pair_lane)) send_rsp(bank, cu, pair_lane);
       end else if (pick(rsp_pct) || first_cycle_burst) begin
         int unsigned cu;
         int unsigned lane;
@@ -445,6 +528,8 @@ module rz_xbar_tb;
 
   function automatic void send_rsp(int unsigned bank, int unsigned cu, int unsigned lane);
     rz_xrsp_t flit;
+    rsp_credits[bank][cu][lane]--;
+    if (rsp_pulse_now[bank][cu][lane]) rsp_pulse_sends[lane]++;
     flit                 = random_rsp(lane);
     bank_rsp_valid[bank] = 1'b1;
     bank_rsp[bank]       = flit;
@@ -458,6 +543,8 @@ module rz_xbar_tb;
 
   function automatic void send_req(int unsigned cu, int unsigned bank, int unsigned lane);
     rz_xreq_t flit;
+    req_credits[cu][bank][lane]--;
+    if (req_pulse_now[cu][bank][lane]) req_pulse_sends[lane]++;
     flit             = random_req(lane);
     cu_req_valid[cu] = 1'b1;
     cu_req[cu]       = flit;
@@ -478,21 +565,27 @@ module rz_xbar_tb;
       cu_req_lane[cu]  = pick(50) ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
 
       if (single_req && cu == single_cu) begin
-        single_req = 1'b0;
-        send_req(cu, single_bank, single_lane);
-      end else if (cu == 0 && probe_request && cu_credit_reserved[0][0]) begin
+        if (req_credit(cu, single_bank, single_lane)) begin
+          single_req = 1'b0;
+          send_req(cu, single_bank, single_lane);
+        end
+      end else if (cu == 0 && probe_request && req_credit(0, 0, Reserved)) begin
         probe_request = 1'b0;
         probe_active  = 1'b1;
         send_req(0, 0, Reserved);
       end else if (cu == 0 && stuck_active) begin
         // Keep the normal lane to bank 0 full and use the other banks
-        if (cu_credit_normal[0][0]) begin
+        if (req_credit(0, 0, Normal)) begin
           send_req(0, 0, Normal);
         end else if (NumBanks > 1 && pick(send_pct)) begin
           int unsigned bank;
           bank = 1 + $urandom_range(NumBanks - 2);
-          if (cu_credit_normal[0][bank]) send_req(0, bank, Normal);
+          if (req_credit(0, bank, Normal)) send_req(0, bank, Normal);
         end
+      end else if (pair_mode) begin
+        int unsigned bank;
+        bank = cu % NumBanks;
+        if (pick(send_pct) && req_credit(cu, bank, pair_lane)) send_req(cu, bank, pair_lane);
       end else if ((sending && pick(send_pct)) || first_cycle_burst) begin
         int unsigned lane;
         int unsigned bank;
@@ -526,7 +619,8 @@ module rz_xbar_tb;
       idle_inputs();
     end else begin
       check_deliveries();
-      check_credits();
+      check_returns();
+      count_returned_credits();
       bank_side();
       cu_side();
     end
@@ -578,6 +672,10 @@ module rz_xbar_tb;
     rsp_pct           = 0;
     rsp_reserved_pct  = 0;
     rsp_target        = -1;
+    req_return_delay  = SenderDelay;
+    rsp_return_delay  = SenderDelay;
+    pair_mode         = 1'b0;
+    pair_lane         = Normal;
   endfunction
 
   function automatic void random_knobs();
@@ -592,6 +690,8 @@ module rz_xbar_tb;
     rsp_pct          = $urandom_range(100, 10);
     rsp_reserved_pct = $urandom_range(30);
     rsp_target       = pick(20) ? $urandom_range(NumCu - 1) : -1;
+    req_return_delay = $urandom_range(SenderDelay + 1);
+    rsp_return_delay = $urandom_range(SenderDelay + 1);
   endfunction
 
   // Stop new traffic and wait until every flit has arrived exactly once
@@ -599,6 +699,7 @@ module rz_xbar_tb;
     int start;
     sending      = 1'b0;
     stuck_active = 1'b0;
+    pair_mode    = 1'b0;
     retry_pct    = 0;
     rsp_pct      = 0;
     start        = cycle;
@@ -646,7 +747,7 @@ module rz_xbar_tb;
     rsp_target   = 0;
     stuck_active = 1'b1;
     run(50);
-    if (cu_credit_normal[0][0]) fail("normal lane of CU 0 to bank 0 not full");
+    if (req_credit(0, 0, Normal)) fail("normal lane of CU 0 to bank 0 not full");
 
     for (int round = 0; round < 8; round++) begin
       if (round == 4) begin
@@ -679,35 +780,43 @@ module rz_xbar_tb;
       end
       if (req_retries == others_before) fail("stuck head of CU 0 not retried");
       if (req_committed == accepts_before) fail("other traffic stopped while one lane is stuck");
-      if (cu_credit_normal[0][0]) fail("normal lane of CU 0 to bank 0 drained while stuck");
+      if (req_credit(0, 0, Normal)) fail("normal lane of CU 0 to bank 0 drained while stuck");
     end
     drain(5000);
     if (req_committed != req_sent || rsp_delivered != rsp_sent) fail("sent and delivered differ");
   endtask
 
-  // A (CU, lane) head can be offered once per done latency plus two cycles,
-  // and a credit comes back one cycle after the done. Small builds have too
-  // few CUs per bank to reach one flit per cycle, so their floor is scaled.
+  // A (CU, lane) head can be offered once per done latency plus two cycles.
+  // With one flit per lane, its credit then comes back one cycle after the
+  // done, and the next flit is offered SenderDelay plus two cycles after
+  // that. A response credit comes back two cycles after its send. Small
+  // builds have too few pairs to fill a bank or an L1, so their floors are
+  // scaled by these loops.
   task automatic test_throughput(output string figure);
-    localparam int unsigned DoneLatency = 2;
     localparam int Window = 4000;
-    int accepts_before [NumBanks];
+    int unsigned done_latency;
+    int unsigned sender_delay;
+    int accepts_before[NumBanks];
     int delivered_before;
-    real    bank_min;
-    real    bank_sum;
-    real    request_floor;
-    real    response_floor;
-    real    response_rate;
-    real    pair_rate;
+    real bank_min;
+    real bank_sum;
+    real request_floor;
+    real response_floor;
+    real response_rate;
+    real pair_rate;
 
+    if (!$value$plusargs("done_latency=%d", done_latency)) done_latency = BankDoneLatency;
+    if (!$value$plusargs("sender_delay=%d", sender_delay)) sender_delay = SenderDelay;
     quiet_knobs();
-    sending      = 1'b1;
-    spread_banks = 1'b1;
-    send_pct     = 100;
-    done_min     = DoneLatency;
-    done_max     = DoneLatency;
-    rsp_pct      = 100;
-    rsp_target   = 0;
+    sending          = 1'b1;
+    spread_banks     = 1'b1;
+    send_pct         = 100;
+    done_min         = done_latency;
+    done_max         = done_latency;
+    rsp_pct          = 100;
+    rsp_target       = 0;
+    req_return_delay = sender_delay;
+    rsp_return_delay = sender_delay;
     run(200);
     for (int unsigned bank = 0; bank < NumBanks; bank++) accepts_before[bank] = bank_accepts[bank];
     delivered_before = cu_delivered[0];
@@ -722,17 +831,20 @@ module rz_xbar_tb;
       if (rate < bank_min) bank_min = rate;
     end
     response_rate = real'(cu_delivered[0] - delivered_before) / real'(Window);
-    pair_rate = 1.0 / real'(DoneLatency + 2);
-    if (real'(XbarDepth) / real'(DoneLatency + 3) < pair_rate) begin
-      pair_rate = real'(XbarDepth) / real'(DoneLatency + 3);
+    pair_rate = 1.0 / real'(done_latency + 2);
+    if (real'(XbarDepth) / real'(done_latency + sender_delay + 3) < pair_rate) begin
+      pair_rate = real'(XbarDepth) / real'(done_latency + sender_delay + 3);
     end
     request_floor = 0.95 * ((real'(NumCu) * pair_rate >= 1.0) ? 1.0 : real'(NumCu) * pair_rate);
-    response_floor = 0.95 * ((NumBanks * XbarDepth >= 2) ? 1.0 : 0.5);
+    response_floor = real'(NumBanks * XbarDepth) / real'(sender_delay + 2);
+    response_floor = 0.95 * ((response_floor >= 1.0) ? 1.0 : response_floor);
     figure = $sformatf(
         {
-          "accepted per bank per cycle min %0.3f mean %0.3f (floor %0.3f),",
-          " responses into one L1 per cycle %0.3f (floor %0.3f)"
+          "done after %0d, sender delay %0d: accepted per bank per cycle min %0.3f",
+          " mean %0.3f (floor %0.3f), responses into one L1 per cycle %0.3f (floor %0.3f)"
         },
+        done_latency,
+        sender_delay,
         bank_min,
         bank_sum / real'(NumBanks),
         request_floor,
@@ -753,6 +865,7 @@ module rz_xbar_tb;
       single_lane = pick(50) ? Reserved : Normal;
       single_req  = 1'b1;
       single_rsp  = 1'b1;
+      while (single_req || single_rsp) step();
       run(8);
     end
     drain(100);
@@ -760,6 +873,71 @@ module rz_xbar_tb;
     if (req_latency_max > 2) fail($sformatf("request latency %0d", req_latency_max));
     if (rsp_latency_max > 2) fail($sformatf("response latency %0d", rsp_latency_max));
     if (req_committed != 4 * NumCu || rsp_delivered != 4 * NumCu) fail("flits lost");
+  endtask
+
+  // Every CU sends to one bank and every bank to one CU on one lane, so that
+  // credit pulses meet sends on the same pair. First the senders spend a
+  // pulse only SenderDelay cycles after it arrives, so a pulse meets a send
+  // only on a lane with a spare slot: the reserved request lane, and the
+  // normal lanes when xbar_depth is above one. Then they spend it in the
+  // cycle it arrives, on every lane, which no L1 or bank does but which the
+  // crossbar must take all the same.
+  task automatic test_credit_send(output string figure);
+    localparam int MinMeets = 20;
+    int req_meets[2][2];
+    int rsp_meets[2][2];
+
+    quiet_knobs();
+    pair_mode = 1'b1;
+    retry_pct = 10;
+    ready_pct = 80;
+    done_min  = 1;
+    done_max  = 4;
+    for (int unsigned at_once = 0; at_once < 2; at_once++) begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        req_pulse_sends  = '{0, 0};
+        rsp_pulse_sends  = '{0, 0};
+        pair_lane        = lane;
+        pair_mode        = 1'b1;
+        req_return_delay = (at_once != 0) ? 0 : SenderDelay;
+        rsp_return_delay = req_return_delay;
+        for (int round = 0; round < 10; round++) begin
+          send_pct = $urandom_range(100, 40);
+          rsp_pct  = $urandom_range(100, 40);
+          run(200);
+        end
+        drain(5000);
+        req_meets[at_once][lane] = req_pulse_sends[lane];
+        rsp_meets[at_once][lane] = rsp_pulse_sends[lane];
+      end
+    end
+
+    figure = $sformatf(
+        {
+          "pulse and send on one pair: requests %0d normal and %0d reserved with the",
+          " sender delay, %0d and %0d at once; responses %0d and %0d, %0d and %0d"
+        },
+        req_meets[0][Normal],
+        req_meets[0][Reserved],
+        req_meets[1][Normal],
+        req_meets[1][Reserved],
+        rsp_meets[0][Normal],
+        rsp_meets[0][Reserved],
+        rsp_meets[1][Normal],
+        rsp_meets[1][Reserved]
+    );
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (req_meets[1][lane] < MinMeets || rsp_meets[1][lane] < MinMeets) begin
+        fail($sformatf("too few pulses met a send at once on lane %0d", lane));
+      end
+      if (req_capacity(lane) > 1 && req_meets[0][lane] < MinMeets) begin
+        fail($sformatf("too few request pulses met a send with the delay on lane %0d", lane));
+      end
+      if (rsp_capacity(lane) > 1 && rsp_meets[0][lane] < MinMeets) begin
+        fail($sformatf("too few response pulses met a send with the delay on lane %0d", lane));
+      end
+    end
+    if (req_committed != req_sent || rsp_delivered != rsp_sent) fail("sent and delivered differ");
   endtask
 
   // Resets in mid-traffic, each followed by traffic in the first cycle out
@@ -797,6 +975,7 @@ module rz_xbar_tb;
       "reserved": test_reserved();
       "throughput": test_throughput(figure);
       "latency": test_latency(figure);
+      "credit_send": test_credit_send(figure);
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1,5 +1,4 @@
 rtl/xbar/rz_xbar_xpoint.sv
-rtl/xbar/rz_xbar_credit.sv
 rtl/xbar/rz_xbar_req_bank.sv
 rtl/xbar/rz_xbar_rsp_cu.sv
 rtl/xbar/rz_xbar_req_net.sv

@@ -1,8 +1,9 @@
 // CU-to-L2 crossbar: a buffered request network and a mirrored response
 // network, each with a normal lane and a reserved lane for drain traffic.
-// Every (source, destination) pair has its own crosspoint buffer and credits,
-// so a blocked pair holds up nobody else. Each direction takes two cycles,
-// one into the crosspoint buffer and one through the output register.
+// Every (source, destination) pair has its own crosspoint buffer, whose free
+// slots the sender counts as credits, so a blocked pair holds up nobody else.
+// Each direction takes two cycles, one into the crosspoint buffer and one
+// through the output register, and a credit comes back as a one-cycle pulse.
 module rz_xbar
   import rz_pkg::*;
 #(

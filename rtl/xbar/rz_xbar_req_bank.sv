@@ -1,16 +1,16 @@
-// Request side of one bank: a crosspoint FIFO and a reserved slot per CU,
-// feeding one offer register. Reserved heads win over normal heads, and each
-// class goes round-robin over the CUs. A head stays in its FIFO until the bank
-// commits it, and its (CU, lane) is skipped while it is offered or in the bank.
-// The buffers drop the cu field, and the reserved slot keeps only what a drain
-// line or drain-done carries.
+// Request side of one bank: a normal and a reserved FIFO per CU, feeding one
+// offer register. Reserved heads win over normal heads, and each class goes
+// round-robin over the CUs. A head stays in its FIFO until the bank commits
+// it, and its (CU, lane) is skipped while it is offered or in the bank. The
+// commit pops the head, and its crosspoint sends the CU a credit pulse in the
+// next cycle. The buffers drop the cu field, and the reserved FIFO keeps only
+// what a drain line or drain-done carries.
 module rz_xbar_req_bank
   import rz_pkg::*;
 #(
     parameter type xreq_t = rz_xreq_t,
     parameter int unsigned NumCu = 16,
     parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
-    localparam int unsigned LevelW = $clog2(Depth + 1),
     localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1
 ) (
     input logic clk_i,
@@ -33,13 +33,9 @@ module rz_xbar_req_bank
     input rz_lane_e             done_lane_i,
     input logic                 done_retry_i,
 
-    // Commits, one credit each
-    output logic [NumCu-1:0] commit_normal_o,
-    output logic [NumCu-1:0] commit_reserved_o,
-
-    // Buffer fill levels
-    output logic [LevelW-1:0] level_normal_o  [NumCu],
-    output logic              level_reserved_o[NumCu]
+    // Credit pulses, one per commit
+    output logic [NumCu-1:0] credit_normal_o,
+    output logic [NumCu-1:0] credit_reserved_o
 );
 
   localparam int unsigned FlitW = $bits(xreq_t);
@@ -123,6 +119,8 @@ module rz_xbar_req_bank
   endfunction
 
   // Crosspoint buffers
+  logic      [NumCu-1:0] commit_normal;
+  logic      [NumCu-1:0] commit_reserved;
   logic      [NumCu-1:0] head_normal_valid;
   logic      [NumCu-1:0] head_reserved_valid;
   normal_t               push_normal_flit    [NumCu];
@@ -137,9 +135,10 @@ module rz_xbar_req_bank
     assign push_reserved_flit[cu] = pack_reserved(push_flit_i[cu]);
 
     rz_xbar_xpoint #(
-        .normal_t  (normal_t),
-        .reserved_t(reserved_t),
-        .Depth     (Depth)
+        .normal_t     (normal_t),
+        .reserved_t   (reserved_t),
+        .Depth        (Depth),
+        .ReservedDepth(XreqReservedDepth)
     ) u_xpoint (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
@@ -151,10 +150,10 @@ module rz_xbar_req_bank
         .head_reserved_valid_o(head_reserved_valid[cu]),
         .head_normal_o        (normal_slot[cu]),
         .head_reserved_o      (reserved_slot[cu]),
-        .pop_normal_i         (commit_normal_o[cu]),
-        .pop_reserved_i       (commit_reserved_o[cu]),
-        .level_normal_o       (level_normal_o[cu]),
-        .level_reserved_o     (level_reserved_o[cu])
+        .pop_normal_i         (commit_normal[cu]),
+        .pop_reserved_i       (commit_reserved[cu]),
+        .credit_normal_o      (credit_normal_o[cu]),
+        .credit_reserved_o    (credit_reserved_o[cu])
     );
 
     assign head_normal[cu]   = unpack_normal(normal_slot[cu]);
@@ -176,8 +175,8 @@ module rz_xbar_req_bank
     end
   end
 
-  assign commit_normal_o   = done_retry_i ? '0 : done_normal;
-  assign commit_reserved_o = done_retry_i ? '0 : done_reserved;
+  assign commit_normal   = done_retry_i ? '0 : done_normal;
+  assign commit_reserved = done_retry_i ? '0 : done_reserved;
 
   // Arbitration
   logic [NumCu-1:0] busy_normal_q;

@@ -1,7 +1,8 @@
-// Request network: NUM_CU x NUM_BANKS crosspoints held at the bank side, with
-// the credits for every (CU, bank, lane) counted at the CU side. A flit sent
-// with a credit is written straight into its crosspoint buffer, and the
-// credit comes back in the cycle the bank commits the flit.
+// Request network: NUM_CU x NUM_BANKS crosspoints held in the bank columns.
+// The CUs count their own credits, so a flit that arrives is written straight
+// into its crosspoint, and the column returns the credit as a pulse the cycle
+// after the bank commits the flit. This level only decodes the sends and
+// turns the pulses from bank order into CU order.
 module rz_xbar_req_net
   import rz_pkg::*;
 #(
@@ -9,8 +10,7 @@ module rz_xbar_req_net
     parameter int unsigned NumCu = 16,
     parameter int unsigned NumBanks = 8,
     parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
-    localparam int unsigned BankW = rz_clog2(NumBanks),
-    localparam int unsigned LevelW = $clog2(Depth + 1)
+    localparam int unsigned BankW = rz_clog2(NumBanks)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,10 +35,8 @@ module rz_xbar_req_net
 );
 
   // Send decode, indexed by bank then CU
-  logic [NumCu-1:0] send_normal    [NumBanks];
-  logic [NumCu-1:0] send_reserved  [NumBanks];
-  logic [NumCu-1:0] commit_normal  [NumBanks];
-  logic [NumCu-1:0] commit_reserved[NumBanks];
+  logic [NumCu-1:0] send_normal  [NumBanks];
+  logic [NumCu-1:0] send_reserved[NumBanks];
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -51,39 +49,9 @@ module rz_xbar_req_net
     end
   end
 
-  // Credits at the CU side
-  logic [LevelW-1:0] credits_normal  [NumCu][NumBanks];
-  logic              credits_reserved[NumCu][NumBanks];
-
-  for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
-    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-      rz_xbar_credit #(
-          .Depth(Depth)
-      ) u_credit_normal (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .take_i  (send_normal[bank][cu]),
-          .return_i(commit_normal[bank][cu]),
-          .credit_o(cu_credit_normal_o[cu][bank]),
-          .count_o (credits_normal[cu][bank])
-      );
-
-      rz_xbar_credit #(
-          .Depth(1)
-      ) u_credit_reserved (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .take_i  (send_reserved[bank][cu]),
-          .return_i(commit_reserved[bank][cu]),
-          .credit_o(cu_credit_reserved_o[cu][bank]),
-          .count_o (credits_reserved[cu][bank])
-      );
-    end
-  end
-
   // Bank columns
-  logic [LevelW-1:0] level_normal  [NumBanks][NumCu];
-  logic              level_reserved[NumBanks][NumCu];
+  logic [NumCu-1:0] credit_normal  [NumBanks];
+  logic [NumCu-1:0] credit_reserved[NumBanks];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     rz_xbar_req_bank #(
@@ -104,31 +72,21 @@ module rz_xbar_req_net
         .done_cu_i        (bank_done_cu_i[bank]),
         .done_lane_i      (bank_done_lane_i[bank]),
         .done_retry_i     (bank_done_retry_i[bank]),
-        .commit_normal_o  (commit_normal[bank]),
-        .commit_reserved_o(commit_reserved[bank]),
-        .level_normal_o   (level_normal[bank]),
-        .level_reserved_o (level_reserved[bank])
+        .credit_normal_o  (credit_normal[bank]),
+        .credit_reserved_o(credit_reserved[bank])
     );
   end
 
-`ifndef SYNTHESIS
-  // Every slot is either a credit at the CU or a flit at the bank.
-  for (genvar cu = 0; cu < NumCu; cu++) begin : g_check_cu
-    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check_bank
-      normal_slots_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          32'(credits_normal[cu][bank]) + 32'(level_normal[bank][cu]) == Depth);
-      reserved_slots_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          32'(credits_reserved[cu][bank]) + 32'(level_reserved[bank][cu]) == 1);
-      send_normal_with_credit_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          send_normal[bank][cu] |-> cu_credit_normal_o[cu][bank]);
-      send_reserved_with_credit_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          send_reserved[bank][cu] |-> cu_credit_reserved_o[cu][bank]);
+  // Credit pulses in CU order
+  for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+      assign cu_credit_normal_o[cu][bank]   = credit_normal[bank][cu];
+      assign cu_credit_reserved_o[cu][bank] = credit_reserved[bank][cu];
     end
+  end
 
+`ifndef SYNTHESIS
+  for (genvar cu = 0; cu < NumCu; cu++) begin : g_check_cu
     bank_in_range_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cu_valid_i[cu] |-> (32'(cu_bank_i[cu]) < NumBanks));

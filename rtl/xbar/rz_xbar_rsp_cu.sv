@@ -1,16 +1,16 @@
 // Response side of one CU: a crosspoint FIFO and a reserved slot per bank,
 // feeding one output register. The L1 takes a response every cycle, so a head
 // is popped as soon as it wins, drain commands ahead of normal responses and
-// each class round-robin over the banks. The buffers drop the bank field, and
-// a reserved slot is only a valid bit because a drain command carries nothing
-// else.
+// each class round-robin over the banks. The pop sends the bank a credit pulse
+// in the next cycle, the cycle the flit reaches the L1. The buffers drop the
+// bank field, and a reserved slot is only a valid bit because a drain command
+// carries nothing else.
 module rz_xbar_rsp_cu
   import rz_pkg::*;
 #(
     parameter type xrsp_t = rz_xrsp_t,
     parameter int unsigned NumBanks = 8,
     parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
-    localparam int unsigned LevelW = $clog2(Depth + 1),
     localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
 ) (
     input logic clk_i,
@@ -25,13 +25,9 @@ module rz_xbar_rsp_cu
     output logic  rsp_valid_o,
     output xrsp_t rsp_o,
 
-    // Pops, one credit each
-    output logic [NumBanks-1:0] pop_normal_o,
-    output logic [NumBanks-1:0] pop_reserved_o,
-
-    // Buffer fill levels
-    output logic [LevelW-1:0] level_normal_o  [NumBanks],
-    output logic              level_reserved_o[NumBanks]
+    // Credit pulses, one per pop
+    output logic [NumBanks-1:0] credit_normal_o,
+    output logic [NumBanks-1:0] credit_reserved_o
 );
 
   localparam int unsigned FlitW = $bits(xrsp_t);
@@ -77,6 +73,8 @@ module rz_xbar_rsp_cu
   endfunction
 
   // Crosspoint buffers
+  logic    [NumBanks-1:0] pop_normal;
+  logic    [NumBanks-1:0] pop_reserved;
   logic    [NumBanks-1:0] head_normal_valid;
   logic    [NumBanks-1:0] head_reserved_valid;
   normal_t                push_normal_flit    [NumBanks];
@@ -96,6 +94,7 @@ module rz_xbar_rsp_cu
         .normal_t       (normal_t),
         .reserved_t     (logic),
         .Depth          (Depth),
+        .ReservedDepth  (1),
         .ReservedPayload(1'b0)
     ) u_xpoint (
         .clk_i                (clk_i),
@@ -108,10 +107,10 @@ module rz_xbar_rsp_cu
         .head_reserved_valid_o(head_reserved_valid[bank]),
         .head_normal_o        (normal_slot[bank]),
         .head_reserved_o      (reserved_slot),
-        .pop_normal_i         (pop_normal_o[bank]),
-        .pop_reserved_i       (pop_reserved_o[bank]),
-        .level_normal_o       (level_normal_o[bank]),
-        .level_reserved_o     (level_reserved_o[bank])
+        .pop_normal_i         (pop_normal[bank]),
+        .pop_reserved_i       (pop_reserved[bank]),
+        .credit_normal_o      (credit_normal_o[bank]),
+        .credit_reserved_o    (credit_reserved_o[bank])
     );
 
     assign head_normal[bank]   = unpack_normal(normal_slot[bank]);
@@ -159,8 +158,8 @@ module rz_xbar_rsp_cu
     assign any_normal         = head_normal_valid[0];
   end
 
-  assign pop_reserved_o = grant_reserved;
-  assign pop_normal_o   = any_reserved ? '0 : grant_normal;
+  assign pop_reserved = grant_reserved;
+  assign pop_normal   = any_reserved ? '0 : grant_normal;
 
   // Head select, one-hot over both lanes
   logic  [FlitW-1:0] selected_bits;
@@ -169,8 +168,8 @@ module rz_xbar_rsp_cu
   always_comb begin
     selected_bits = '0;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      selected_bits |= {FlitW{pop_reserved_o[bank]}} & head_reserved[bank];
-      selected_bits |= {FlitW{pop_normal_o[bank]}} & head_normal[bank];
+      selected_bits |= {FlitW{pop_reserved[bank]}} & head_reserved[bank];
+      selected_bits |= {FlitW{pop_normal[bank]}} & head_normal[bank];
     end
     selected      = xrsp_t'(selected_bits);
     selected.bank = BankIdW'(any_reserved ? grant_reserved_idx : grant_normal_idx);
@@ -213,7 +212,7 @@ module rz_xbar_rsp_cu
   end
 
   one_pop_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pop_normal_o, pop_reserved_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pop_normal, pop_reserved}));
   rsp_low_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !rsp_valid_o);
 `endif

@@ -1,14 +1,14 @@
-// Response network: NUM_BANKS x NUM_CU crosspoints held at the L1 side, with
-// the credits for every (bank, CU, lane) counted at the bank side. A credit
-// comes back in the cycle its flit wins the L1's output register.
+// Response network: NUM_BANKS x NUM_CU crosspoints held in the CU rows. The
+// banks count their own credits, and a row returns a credit as a pulse in the
+// cycle its flit reaches the L1. This level only decodes the sends and turns
+// the pulses from CU order into bank order.
 module rz_xbar_rsp_net
   import rz_pkg::*;
 #(
     parameter type xrsp_t = rz_xrsp_t,
     parameter int unsigned NumCu = 16,
     parameter int unsigned NumBanks = 8,
-    parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
-    localparam int unsigned LevelW = $clog2(Depth + 1)
+    parameter int unsigned Depth = RzDefaultCfg.xbar_depth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,8 +29,6 @@ module rz_xbar_rsp_net
   // Send decode, indexed by CU then bank
   logic [NumBanks-1:0] send_normal  [NumCu];
   logic [NumBanks-1:0] send_reserved[NumCu];
-  logic [NumBanks-1:0] pop_normal   [NumCu];
-  logic [NumBanks-1:0] pop_reserved [NumCu];
 
   always_comb begin
     for (int unsigned cu = 0; cu < NumCu; cu++) begin
@@ -43,39 +41,9 @@ module rz_xbar_rsp_net
     end
   end
 
-  // Credits at the bank side
-  logic [LevelW-1:0] credits_normal  [NumBanks][NumCu];
-  logic              credits_reserved[NumBanks][NumCu];
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
-      rz_xbar_credit #(
-          .Depth(Depth)
-      ) u_credit_normal (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .take_i  (send_normal[cu][bank]),
-          .return_i(pop_normal[cu][bank]),
-          .credit_o(bank_credit_normal_o[bank][cu]),
-          .count_o (credits_normal[bank][cu])
-      );
-
-      rz_xbar_credit #(
-          .Depth(1)
-      ) u_credit_reserved (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .take_i  (send_reserved[cu][bank]),
-          .return_i(pop_reserved[cu][bank]),
-          .credit_o(bank_credit_reserved_o[bank][cu]),
-          .count_o (credits_reserved[bank][cu])
-      );
-    end
-  end
-
   // CU rows
-  logic [LevelW-1:0] level_normal  [NumCu][NumBanks];
-  logic              level_reserved[NumCu][NumBanks];
+  logic [NumBanks-1:0] credit_normal  [NumCu];
+  logic [NumBanks-1:0] credit_reserved[NumCu];
 
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
     rz_xbar_rsp_cu #(
@@ -83,38 +51,28 @@ module rz_xbar_rsp_net
         .NumBanks(NumBanks),
         .Depth   (Depth)
     ) u_cu (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .push_normal_i   (send_normal[cu]),
-        .push_reserved_i (send_reserved[cu]),
-        .push_flit_i     (bank_flit_i),
-        .rsp_valid_o     (cu_valid_o[cu]),
-        .rsp_o           (cu_flit_o[cu]),
-        .pop_normal_o    (pop_normal[cu]),
-        .pop_reserved_o  (pop_reserved[cu]),
-        .level_normal_o  (level_normal[cu]),
-        .level_reserved_o(level_reserved[cu])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .push_normal_i    (send_normal[cu]),
+        .push_reserved_i  (send_reserved[cu]),
+        .push_flit_i      (bank_flit_i),
+        .rsp_valid_o      (cu_valid_o[cu]),
+        .rsp_o            (cu_flit_o[cu]),
+        .credit_normal_o  (credit_normal[cu]),
+        .credit_reserved_o(credit_reserved[cu])
     );
   end
 
-`ifndef SYNTHESIS
-  // Every slot is either a credit at the bank or a flit at the L1.
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check_bank
-    for (genvar cu = 0; cu < NumCu; cu++) begin : g_check_cu
-      normal_slots_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          32'(credits_normal[bank][cu]) + 32'(level_normal[cu][bank]) == Depth);
-      reserved_slots_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          32'(credits_reserved[bank][cu]) + 32'(level_reserved[cu][bank]) == 1);
-      send_normal_with_credit_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          send_normal[cu][bank] |-> bank_credit_normal_o[bank][cu]);
-      send_reserved_with_credit_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          send_reserved[cu][bank] |-> bank_credit_reserved_o[bank][cu]);
+  // Credit pulses in bank order
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
+      assign bank_credit_normal_o[bank][cu]   = credit_normal[cu][bank];
+      assign bank_credit_reserved_o[bank][cu] = credit_reserved[cu][bank];
     end
+  end
 
+`ifndef SYNTHESIS
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check_bank
     cu_in_range_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_valid_i[bank] |-> (32'(bank_cu_i[bank]) < NumCu));

@@ -1,13 +1,16 @@
-// Crosspoint of one (source, destination) pair: a normal FIFO and a one-entry
-// reserved slot, each holding only the fields its lane carries. A reserved
-// lane that carries no fields keeps just the valid bit. The owner pops a head
-// when it commits or delivers it, and the fill levels go to the credit checks.
+// Crosspoint of one (source, destination) pair: a normal FIFO and a reserved
+// FIFO, each holding only the fields its lane carries. A reserved lane that
+// carries no fields keeps just a count. The owner pops a head when it commits
+// or delivers it, and the pop goes back to the sender as a one-cycle credit
+// pulse from a flop in the next cycle.
 module rz_xbar_xpoint #(
     parameter type normal_t = logic [7:0],
     parameter type reserved_t = logic [7:0],
     parameter int unsigned Depth = 2,
+    parameter int unsigned ReservedDepth = 1,
     parameter bit ReservedPayload = 1'b1,
-    localparam int unsigned LevelW = $clog2(Depth + 1)
+    localparam int unsigned LevelW = $clog2(Depth + 1),
+    localparam int unsigned ReservedLevelW = $clog2(ReservedDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,12 +32,14 @@ module rz_xbar_xpoint #(
     input  logic      pop_normal_i,
     input  logic      pop_reserved_i,
 
-    // Fill levels
-    output logic [LevelW-1:0] level_normal_o,
-    output logic              level_reserved_o
+    // Credit pulses to the sender
+    output logic credit_normal_o,
+    output logic credit_reserved_o
 );
 
-  logic push_normal_ready;
+  // Normal lane
+  logic              normal_room;
+  logic [LevelW-1:0] level_normal;
 
   rz_fifo #(
       .data_t(normal_t),
@@ -43,44 +48,96 @@ module rz_xbar_xpoint #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(push_normal_i),
-      .push_ready_o(push_normal_ready),
+      .push_ready_o(normal_room),
       .push_data_i (push_normal_flit_i),
       .pop_valid_o (head_normal_valid_o),
       .pop_ready_i (pop_normal_i),
       .pop_data_o  (head_normal_o),
-      .count_o     (level_normal_o)
+      .count_o     (level_normal)
   );
 
-  // Reserved slot
-  logic reserved_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) reserved_valid_q <= 1'b0;
-    else if (push_reserved_i) reserved_valid_q <= 1'b1;
-    else if (pop_reserved_i) reserved_valid_q <= 1'b0;
-  end
+  // Reserved lane
+  logic                      reserved_room;
+  logic [ReservedLevelW-1:0] level_reserved;
 
   if (ReservedPayload) begin : g_reserved_payload
-    reserved_t reserved_q;
+    rz_fifo #(
+        .data_t(reserved_t),
+        .Depth (ReservedDepth)
+    ) u_reserved (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push_reserved_i),
+        .push_ready_o(reserved_room),
+        .push_data_i (push_reserved_flit_i),
+        .pop_valid_o (head_reserved_valid_o),
+        .pop_ready_i (pop_reserved_i),
+        .pop_data_o  (head_reserved_o),
+        .count_o     (level_reserved)
+    );
+  end else begin : g_reserved_bare
+    logic [ReservedLevelW-1:0] count_q;
 
-    always_ff @(posedge clk_i) begin
-      if (push_reserved_i) reserved_q <= push_reserved_flit_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) count_q <= '0;
+      else if (push_reserved_i && !pop_reserved_i) count_q <= count_q + 1'b1;
+      else if (pop_reserved_i && !push_reserved_i) count_q <= count_q - 1'b1;
     end
 
-    assign head_reserved_o = reserved_q;
-  end else begin : g_reserved_bare
-    assign head_reserved_o = '0;
+    assign reserved_room         = (count_q != ReservedLevelW'(ReservedDepth));
+    assign head_reserved_valid_o = (count_q != '0);
+    assign head_reserved_o       = '0;
+    assign level_reserved        = count_q;
   end
 
-  assign head_reserved_valid_o = reserved_valid_q;
-  assign level_reserved_o      = reserved_valid_q;
+  // Credit pulses
+  logic credit_normal_q;
+  logic credit_reserved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_normal_q   <= 1'b0;
+      credit_reserved_q <= 1'b0;
+    end else begin
+      credit_normal_q   <= pop_normal_i;
+      credit_reserved_q <= pop_reserved_i;
+    end
+  end
+
+  assign credit_normal_o   = credit_normal_q;
+  assign credit_reserved_o = credit_reserved_q;
 
 `ifndef SYNTHESIS
-  // A push always has a credit behind it, so a full lane here is a credit leak.
+  // Flits taken and not yet returned. Each one is in the buffer or is the
+  // pulse going out, and with the sender's credits they fill the lane's slots.
+  int unsigned held_normal_q;
+  int unsigned held_reserved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_normal_q   <= 0;
+      held_reserved_q <= 0;
+    end else begin
+      held_normal_q   <= held_normal_q + 32'(push_normal_i) - 32'(credit_normal_q);
+      held_reserved_q <= held_reserved_q + 32'(push_reserved_i) - 32'(credit_reserved_q);
+    end
+  end
+
+  // A sender that sends without a credit fills its lane and lands here.
   push_normal_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_normal_i |-> push_normal_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_normal_i |-> normal_room);
   push_reserved_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved_i |-> !reserved_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved_i |-> reserved_room);
+  normal_held_in_slots_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_normal_q <= Depth);
+  reserved_held_in_slots_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_reserved_q <= ReservedDepth);
+  normal_returned_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_normal_q == 32'(level_normal) + 32'(credit_normal_q));
+  reserved_returned_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_reserved_q == 32'(level_reserved) + 32'(credit_reserved_q));
   one_push_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(push_normal_i && push_reserved_i));
   pop_normal_has_head_a :
@@ -90,8 +147,9 @@ module rz_xbar_xpoint #(
   one_pop_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pop_normal_i && pop_reserved_i));
   empty_in_reset_a :
-  assert property (@(posedge clk_i)
-      !rst_ni |-> !head_normal_valid_o && !head_reserved_valid_o);
+  assert property (@(posedge clk_i) !rst_ni |-> !head_normal_valid_o && !head_reserved_valid_o);
+  credits_low_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !credit_normal_o && !credit_reserved_o);
 `endif
 
 endmodule
