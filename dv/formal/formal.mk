@@ -11,7 +11,7 @@ FORMAL_TASK_tags := bmc
 FORMAL_TASK_det := bmc
 FORMAL_TASK_mem := bmc
 
-FORMAL_SIZE_xbar := 2 CUs, 2 banks, crosspoint depth 2
+FORMAL_SIZE_xbar := 2 CUs, 2 banks, crosspoint depth 2, two reserved request entries
 FORMAL_SIZE_mshr := 4 entries, 2 replays in flight
 FORMAL_SIZE_tags := 8 sets of 4 ways, 3-bit tags
 FORMAL_SIZE_det := 2 CUs, 1 bank, 8 entries, 1 sync slot

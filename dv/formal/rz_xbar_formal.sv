@@ -120,11 +120,10 @@ module rz_xbar_formal
 
         assign req_send = cu_req_valid_i[c] && (cu_req_bank_i[c] == BankW'(b)) &&
             (cu_req_lane_i[c] == rz_lane_e'(l));
-        assign req_return = (l == int'(RZ_LANE_RESERVED)) ? cu_req_credit_reserved[c][b] :
-            cu_req_credit_normal[c][b];
+        assign req_return = Reserved ? cu_req_credit_reserved[c][b] : cu_req_credit_normal[c][b];
         assign rsp_send = bank_rsp_valid_i[b] && (bank_rsp_cu_i[b] == CuIdW'(c)) &&
             (bank_rsp_lane_i[b] == rz_lane_e'(l));
-        assign rsp_return = (l == int'(RZ_LANE_RESERVED)) ? bank_rsp_credit_reserved[b][c] :
+        assign rsp_return = Reserved ? bank_rsp_credit_reserved[b][c] :
             bank_rsp_credit_normal[b][c];
 
         always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -93,7 +93,7 @@ module rz_xbar_props
             (bank_req_o[bank].cu == CuIdW'(cu)) && (bank_req_lane_o[bank] == rz_lane_e'(lane));
         assign req_commit = bank_done_valid_i[bank] && !bank_done_retry_i[bank] &&
             (bank_done_cu_i[bank] == CuIdW'(cu)) && (bank_done_lane_i[bank] == rz_lane_e'(lane));
-        assign req_credit = (lane == int'(RZ_LANE_RESERVED)) ? cu_req_credit_reserved_o[cu][bank] :
+        assign req_credit = Reserved ? cu_req_credit_reserved_o[cu][bank] :
             cu_req_credit_normal_o[cu][bank];
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,8 +120,8 @@ module rz_xbar_props
         assign rsp_send = bank_rsp_valid_i[bank] && (bank_rsp_cu_i[bank] == CuIdW'(cu)) &&
             (bank_rsp_lane_i[bank] == rz_lane_e'(lane));
         assign rsp_deliver = cu_rsp_valid_o[cu] && (cu_rsp_o[cu].bank == BankIdW'(bank)) &&
-            ((cu_rsp_o[cu].kind == RZ_XRSP_DRAIN_CMD) == (lane == int'(RZ_LANE_RESERVED)));
-        assign rsp_credit = (lane == int'(RZ_LANE_RESERVED)) ?
+            ((cu_rsp_o[cu].kind == RZ_XRSP_DRAIN_CMD) == Reserved);
+        assign rsp_credit = Reserved ?
             bank_rsp_credit_reserved_o[bank][cu] : bank_rsp_credit_normal_o[bank][cu];
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
