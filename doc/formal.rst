@@ -35,9 +35,11 @@ Property sets
      - A flit that a bank takes is the oldest flit of its (CU, lane) that the
        bank has not committed, and a response delivered to a CU is the oldest
        of its (bank, lane). A commit or delivery has a flit behind it. A
-       credit is shown exactly while a slot of its lane is free. Together
-       these say that per-source order holds and that no flit or credit is
-       lost or duplicated.
+       request credit pulse comes exactly in the cycle after each commit, a
+       response credit pulse exactly in the cycle of each delivery, and no
+       flit is sent to a lane whose slots are all taken. Together these say
+       that per-source order holds and that no flit or credit is lost or
+       duplicated.
    * - ``mshr``
      - ``rz_l2_mshr``
      - No two valid entries hold the same line. An entry replays its targets
@@ -90,7 +92,7 @@ copy that no longer changes the line fails the run.
      - Proof
      - Engine
    * - ``xbar``
-     - 2 CUs, 2 banks, crosspoint depth 2
+     - 2 CUs, 2 banks, crosspoint depth 2, two reserved request entries
      - unbounded
      - abc pdr
    * - ``mshr``
@@ -135,10 +137,13 @@ Harnesses
 Each harness drives its unit as the neighbouring units do, following the
 interface and microarchitecture documents:
 
-- ``xbar``: a CU sends only with a credit for its (bank, lane) and only
-  drain writes and drain-done on the reserved lane. A bank reports done or
-  retry only for a flit it took and has not finished, and responds only with
-  a credit, drain commands alone on the reserved lane.
+- ``xbar``: every CU and bank keeps a credit counter per pair and lane that
+  starts at the lane's slots, and sends only while the counter or this
+  cycle's pulse holds a credit. Spending a pulse in the cycle it arrives is
+  earlier than any L1 or bank does, so the proof covers every sender that
+  registers its pulses first. CUs send only drain writes and drain-done on
+  the reserved lane. A bank reports done or retry only for a flit it took
+  and has not finished, and sends drain commands alone on the reserved lane.
 - ``mshr``: a T stage looks the line up and loads a D register with this
   cycle's allocation and free applied, as the bank's tag stage does. D
   allocates only on a miss with ``alloc_ok_o`` and joins only a hit with

@@ -346,25 +346,38 @@ Crossbar
 --------
 
 Every (CU, bank) pair has a crosspoint at the bank side with an ``rz_fifo`` of
-``xbar_depth`` entries for the normal lane and a one-entry slot for the
-reserved lane. The crossbar keeps no credit counters. It registers a return
-pulse for each commit and each pop of its response crosspoints, and the
-senders count (see Credits above). Each bank has two round-robin arbiters (reserved first) and an offer
+``xbar_depth`` entries for the normal lane and one of ``XreqReservedDepth``
+(two) entries for the reserved lane. Every (bank, CU) pair has a crosspoint
+at the L1 side with ``xbar_depth`` normal entries and a one-entry reserved
+slot. Each bank has two round-robin arbiters (reserved first) and an offer
 register, and each (CU, lane) has a busy bit from the offer until its done.
 The response network mirrors this with one output register per L1. Each
 direction takes exactly two cycles.
 
+The crossbar keeps no credit counters. Each crosspoint has a pulse flop per
+lane that is set in the cycle after the crosspoint pops its head, and that
+flop drives the credit return port with no gate after it. A request head is
+popped when the bank reports its commit, and a response head when the
+crossbar's output register for that L1 takes it, so the response pulse goes
+out in the same cycle as the flit it frees. Assertions in every crosspoint
+check that no push finds its lane full, which is where a sender that sends
+without a credit is caught, and that the flits a lane has taken and not yet
+returned are exactly the flits it holds plus the pulse going out, never more
+than the lane's slots.
+
 A crosspoint keeps only the fields its lane carries. The crossbar fills in
 ``cu`` and ``bank`` itself, so no buffer holds them. A normal request entry
 keeps every other field, because a write needs its line and mask and an
-atomic its byte address, operands and order. The reserved request slot keeps
+atomic its byte address, operands and order. A reserved request entry keeps
 a drain-done bit, ``id``, the line address, ``mask`` and ``data``, and the
 head is rebuilt with the other fields zero. A normal response entry keeps
 ``kind``, ``id``, ``data``, ``err`` and ``inval``. The reserved response slot
 is only a valid bit, because a drain command carries nothing but its kind.
 Assertions at every push check that the slot keeps every field the sender
-set. The table counts payload bits only. Valid bits, FIFO counters, credits,
-the offer registers and the output registers come on top.
+set. The table counts payload bits only. Valid bits, FIFO counters, the
+pulse flops, the offer registers and the output registers come on top, and
+the whole crossbar holds 323,240 flops at 16x8 (counted with Yosys ``stat``
+on one bank column and one CU row).
 
 .. list-table::
    :header-rows: 1
@@ -379,8 +392,8 @@ the offer registers and the output registers come on top.
      - 81,536
    * - Request, reserved lane
      - 619
-     - 1
-     - 79,232
+     - 2
+     - 158,464
    * - Response, normal lane
      - 525
      - ``xbar_depth``
@@ -392,27 +405,106 @@ the offer registers and the output registers come on top.
    * - Total
      -
      -
-     - 227,968
+     - 307,200
 
 The normal request entry is not packed further. Reads, fences and atomics
 leave most of the line unused, so their order, scope and operation fields
-could share it with the write data, but that saves only 16 bits per entry and
-puts a mux on the L1's flit, which is not driven from flops.
+could share it with the write data, but that would save only 16 bits per
+entry (2,048 bits at 16x8).
+
+Parts and timing
+~~~~~~~~~~~~~~~~
+
+All of the crossbar's flops and nearly all of its logic sit in its parts, the
+bank columns (``rz_xbar_req_bank``) and the CU rows (``rz_xbar_rsp_cu``), so
+that each part can be placed and timed alone. The glue (``rz_xbar``,
+``rz_xbar_req_net`` and ``rz_xbar_rsp_net``) holds no flops. It decodes each
+sender's bank or CU and lane into one push bit per crosspoint and lane, and
+reorders the pulse wires from column order into CU order and from row order
+into bank order. The inputs are driven from flops of the L1s and the banks,
+so the decode is the only logic in front of a part. No path runs from an
+input of the crossbar to an output in one cycle (checked with Yosys on the
+2x1 and 4x2 builds, by following every output back through gates to the
+flops).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal between a part and the glue
+     - Direction
+     - Side of the part
+   * - ``push_normal_i``, ``push_reserved_i`` of both parts
+     - glue to part
+     - logic (the send decode) in the glue, then the write enables of the
+       crosspoints in the part
+   * - ``push_flit_i`` of both parts
+     - glue to part
+     - wire from the crossbar's input, into the crosspoint storage
+   * - ``req_ready_i``, ``done_valid_i``, ``done_cu_i``, ``done_lane_i``,
+       ``done_retry_i`` of a column
+     - glue to part
+     - wire from the crossbar's input, into logic
+   * - ``req_valid_o``, ``req_o``, ``req_lane_o`` of a column
+     - part to glue
+     - offer register
+   * - ``rsp_valid_o``, ``rsp_o`` of a row
+     - part to glue
+     - output register
+   * - ``credit_normal_o``, ``credit_reserved_o`` of both parts
+     - part to glue
+     - pulse flops of the crosspoints
+
+Credit loop and throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A bank must report done no earlier than the cycle after it accepts a flit. A
-given (CU, lane) can be offered again two cycles after its done, and with one
-entry per lane it can send its next flit only after that done has returned
-the credit. A build with very few CUs per bank cannot fill its banks (2 CUs
-and 1 bank reach 0.4 flits per cycle at any depth). With 16 CUs and 8 banks
-every bank accepts one flit per cycle at ``xbar_depth`` 1 (``make
-test-xbar``, test ``throughput``).
+given (CU, lane) can be offered again two cycles after the crossbar sees its
+done. The credit pulse goes out one cycle after the done, and the L1 can
+have the next flit on the wire two cycles after the pulse (its pulse
+register and its output register), which is offered two cycles later. With
+the bank's done three cycles after it takes a flit, a one-entry lane
+therefore carries one flit every eight cycles. A one-entry response lane
+carries one flit every four cycles: crosspoint, output register with the
+pulse, the bank's pulse register and its output register.
 
-One normal entry also slows a long drain into a single bank a little, because
-the CU then has at most two drain lines in flight to that bank (the reserved
-slot and the normal entry) instead of three. A promoted acquire with
-16 dirty lines in the flag's bank takes 87 cycles at ``xbar_depth`` 1 against
-79 at 2, well inside its limit of 112 (``make test-top``, test
-``promo_latency``).
+The unit testbench (``make test-xbar``, test ``throughput``) models exactly
+these delays: every bank reports done three cycles after it takes a flit,
+takes every offer, and spends a returned credit two cycles after its pulse,
+and so does every L1. The CUs send every cycle, each to a random bank with a
+credit, and every bank sends to CU 0 every cycle it has a credit. The floors
+follow from the two loops, capped at one flit per cycle. The delays can be
+changed with ``+done_latency`` and ``+sender_delay``, and at 16x8 both depths
+still give 1.000 on both networks with a done after two or three cycles and
+a sender delay of three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Accepted flits per bank per cycle (worst bank)
+     - Responses into one L1 per cycle
+   * - 16x8, ``xbar_depth`` 1
+     - 1.000
+     - 1.000
+   * - 16x8, ``xbar_depth`` 2
+     - 1.000
+     - 1.000
+   * - 4x2, ``xbar_depth`` 4
+     - 0.800
+     - 1.000
+   * - 2x1, ``xbar_depth`` 1
+     - 0.250
+     - 0.250
+
+The small builds have too few pairs to fill a bank. At 4x2 a (CU, lane) is
+offered at most once every five cycles whatever the depth, so four CUs give
+0.8, and at 2x1 each of the two CUs has one flit every eight cycles.
+
+A long drain into a single bank has three lines in flight at ``xbar_depth``
+1, two on the reserved lane and one on the normal lane (see Credits above).
+The ``promo_latency`` figures (87 cycles at ``xbar_depth`` 1 and 79 at 2 for
+16 dirty lines in the flag's bank) were measured before the boundary
+registers and the second reserved entry, and have not been measured since.
 
 L2 bank
 -------
