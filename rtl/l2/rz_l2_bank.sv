@@ -9,7 +9,9 @@
 // hand their response to the walk engine, which writes back, drains the
 // memory port and then answers. The scope-mismatch detector slice is read
 // beside the tags and updated in D. Responses it parks leave later through
-// the response queue, and its drain commands take the reserved lane.
+// the response queue, and its drain commands take the reserved lane. Every
+// output to the crossbar and the memory port leaves a flop, and so do the
+// detector's events.
 module rz_l2_bank
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -78,9 +80,10 @@ module rz_l2_bank
   localparam int unsigned RspCuLimit = 4;
   localparam int unsigned RetireDepth = 8;
   localparam int unsigned WbDepth = 4;
+  localparam int unsigned WbSlots = WbDepth + 1;
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
   localparam int unsigned RetireCountW = $clog2(RetireDepth + 1);
-  localparam int unsigned WbCountW = $clog2(WbDepth + 1);
+  localparam int unsigned WbCountW = $clog2(WbSlots + 1);
 
   typedef logic [L2Ways-1:0][TagBits-1:0] tag_row_t;
   typedef logic [L2Ways-1:0][LineBytes-1:0] dirty_row_t;
@@ -185,6 +188,8 @@ module rz_l2_bank
   logic                          fill_merge;
   logic       [   LineBytes-1:0] fill_keep;
   logic                          rd_block;
+  logic                          rd_valid;
+  logic                          rd_out_free;
   logic       [   LineAddrW-1:0] rd_line;
   logic       [     MshrIdW-1:0] rd_mshr;
 
@@ -220,12 +225,33 @@ module rz_l2_bank
   logic       [  L2DetSlotW-1:0] det_park_slot;
   logic       [       WordW-1:0] det_park_data;
 
+  // Input buffer
+  logic                          accept;
+  logic                          head_valid;
+  l2_req_t                       head_req;
+  logic                          head_take;
+
+  rz_l2_req_input #(
+      .xreq_t(xreq_t)
+  ) u_req_input (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (enable_q),
+      .xreq_valid_i(xreq_valid_i),
+      .xreq_ready_o(xreq_ready_o),
+      .xreq_i      (xreq_i),
+      .xreq_lane_i (xreq_lane_i),
+      .accept_o    (accept),
+      .head_valid_o(head_valid),
+      .head_o      (head_req),
+      .take_i      (head_take)
+  );
+
   // Tag stage and D register
   logic       [   LineAddrW-1:0] t_line;
   logic       [      L2SetW-1:0] t_set;
   logic                          lookup_tags;
   logic                          lookup_dirty;
-  logic                          accept;
   l2_line_t   [      L2Ways-1:0] lookup_lines;
   logic       [     L2PlruW-1:0] lookup_plru;
   logic       [     L2PlruW-1:0] update_plru;
@@ -242,17 +268,14 @@ module rz_l2_bank
       .RspDepth   (RspDepth),
       .RspCuLimit (RspCuLimit),
       .RetireDepth(RetireDepth),
-      .xreq_t     (xreq_t),
       .mem_fill_t (mem_fill_t)
   ) u_tag_stage (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .enable_i        (enable_q),
-      .xreq_valid_i    (xreq_valid_i),
-      .xreq_ready_o    (xreq_ready_o),
-      .xreq_i          (xreq_i),
-      .xreq_lane_i     (xreq_lane_i),
-      .accept_o        (accept),
+      .xreq_valid_i    (head_valid),
+      .xreq_i          (head_req),
+      .xreq_take_o     (head_take),
       .replay_valid_i  (replay_valid),
       .replay_target_i (replay_target),
       .replay_index_i  (replay_index),
@@ -381,7 +404,7 @@ module rz_l2_bank
   // The last write-back slot is kept for walk visits while a walk runs, so
   // evictions of crossbar misses cannot refuse a visit again and again.
   assign wb_room = (32'(wb_count) + 32'(m_valid && m_evict) + 32'(wb_push)) <
-      (walk_busy && (d_src != L2_SRC_WALK) ? WbDepth - 1 : WbDepth);
+      (walk_busy && (d_src != L2_SRC_WALK) ? WbSlots - 1 : WbSlots);
 
   assign walk_held = (walk_hold_set == d_set) ? walk_hold_ways : '0;
 
@@ -494,21 +517,23 @@ module rz_l2_bank
 
   // Scope-mismatch detector slice
   localparam int unsigned DetSlotW = rz_clog2(Cfg.num_cu * Cfg.sync_slots);
-  localparam int unsigned CmdIdxW = (NumCu > 1) ? $clog2(NumCu) : 1;
 
   if (DetSlotW > L2DetSlotW) begin : g_bad_slots
     $error("rz_l2_bank: num_cu * sync_slots does not fit the parked slot field");
   end
 
   logic                   det_perform;
+  logic                   det_promotion;
+  logic                   det_drain_cmd;
+  logic                   det_evict_pending;
   logic                   det_park;
   logic    [DetSlotW-1:0] det_slot;
   logic                   det_inval;
   l2_det_t                d_det;
   logic    [   NumCu-1:0] cmd_valid;
   logic    [   NumCu-1:0] cmd_grant;
-  logic                   cmd_send;
-  logic    [ CmdIdxW-1:0] cmd_index;
+  logic                   queue_hold;
+  logic    [   NumCu-1:0] normal_credit;
   logic                   queue_valid;
   xrsp_t                  queue_rsp;
   logic    [   CuIdW-1:0] queue_cu;
@@ -565,27 +590,35 @@ module rz_l2_bank
       .rsp_o            (det_rsp),
       .cmd_valid_o      (cmd_valid),
       .cmd_ready_i      (cmd_grant),
-      .event_promotion_o(event_promotion_o),
-      .event_drain_cmd_o(event_drain_cmd_o),
+      .event_promotion_o(det_promotion),
+      .event_drain_cmd_o(det_drain_cmd),
       // Only evictions of entries with pending CUs are counted
       /* verilator lint_off PINCONNECTEMPTY */
       .event_evict_o    (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .event_evict_pending_o(event_evict_pending_o)
+      .event_evict_pending_o(det_evict_pending)
   );
 
-  // Drain commands, one per cycle to a CU with a reserved-lane credit
-  rz_rr_arb #(
-      .N(NumCu)
-  ) u_cmd_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (cmd_valid & xrsp_credit_reserved_i & {NumCu{enable_q}}),
-      .advance_i    (cmd_send),
-      .grant_o      (cmd_grant),
-      .grant_idx_o  (cmd_index),
-      .grant_valid_o(cmd_send)
-  );
+  // Detector events, registered for the control block's counters
+  logic event_promotion_q;
+  logic event_drain_cmd_q;
+  logic event_evict_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_promotion_q     <= 1'b0;
+      event_drain_cmd_q     <= 1'b0;
+      event_evict_pending_q <= 1'b0;
+    end else begin
+      event_promotion_q     <= det_promotion;
+      event_drain_cmd_q     <= det_drain_cmd;
+      event_evict_pending_q <= det_evict_pending;
+    end
+  end
+
+  assign event_promotion_o     = event_promotion_q;
+  assign event_drain_cmd_o     = event_drain_cmd_q;
+  assign event_evict_pending_o = event_evict_pending_q;
 
   // Line state
   assign update_valid = dec_state_write;
@@ -671,18 +704,36 @@ module rz_l2_bank
       .replay_install_o   (replay_install),
       .replay_merge_o     (replay_merge),
       .replay_ready_i     (replay_ready),
-      .rd_valid_o         (mem_rd_valid_o),
-      .rd_ready_i         (mem_rd_ready_i),
+      .rd_valid_o         (rd_valid),
+      .rd_ready_i         (rd_out_free),
       .rd_line_o          (rd_line),
       .rd_mshr_o          (rd_mshr),
       .rd_block_i         (rd_block)
   );
 
-  always_comb begin
-    mem_rd_o = '0;
-    mem_rd_o.line = rd_line;
-    mem_rd_o.mshr = rd_mshr;
+  // Memory read register. While the port's ready is high it takes the
+  // request, so the register reloads in the same cycle.
+  logic    rd_out_valid_q;
+  mem_rd_t rd_out_q;
+
+  assign rd_out_free = !rd_out_valid_q || mem_rd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out_valid_q <= 1'b0;
+      rd_out_q       <= '0;
+    end else if (rd_out_free) begin
+      rd_out_valid_q <= rd_valid;
+      if (rd_valid) begin
+        rd_out_q      <= '0;
+        rd_out_q.line <= rd_line;
+        rd_out_q.mshr <= rd_mshr;
+      end
+    end
   end
+
+  assign mem_rd_valid_o = rd_out_valid_q;
+  assign mem_rd_o       = rd_out_q;
 
   // Data array. Every access that may need its line reads it, whatever the
   // decision, so the read enable comes from registers and only the way waits
@@ -841,34 +892,43 @@ module rz_l2_bank
       .push_park_i    (det_rsp_valid && det_rsp_ready),
       .push_park_cu_i (det_rsp_cu),
       .push_park_rsp_i(det_rsp),
-      .hold_i         (cmd_send),
+      .hold_i         (queue_hold),
       .xrsp_valid_o   (queue_valid),
       .xrsp_o         (queue_rsp),
       .xrsp_cu_o      (queue_cu),
-      .credit_i       (xrsp_credit_normal_i),
+      .credit_i       (normal_credit),
       .count_o        (rsp_count),
       .cu_count_o     (rsp_cu_count)
   );
 
-  // Drain commands go ahead of the queue, one per cycle, on the reserved lane
-  always_comb begin
-    xrsp_valid_o = queue_valid;
-    xrsp_o       = queue_rsp;
-    xrsp_cu_o    = queue_cu;
-    xrsp_lane_o  = RZ_LANE_NORMAL;
-    if (cmd_send) begin
-      xrsp_valid_o = 1'b1;
-      xrsp_o       = '0;
-      xrsp_o.kind  = RZ_XRSP_DRAIN_CMD;
-      xrsp_o.bank  = bank_index_i;
-      xrsp_cu_o    = CuIdW'(cmd_index);
-      xrsp_lane_o  = RZ_LANE_RESERVED;
-    end
-  end
+  // Drain commands go ahead of the queue into the output register
+  rz_l2_rsp_port #(
+      .NumCu (NumCu),
+      .Depth (Cfg.xbar_depth),
+      .xrsp_t(xrsp_t)
+  ) u_rsp_port (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (enable_q),
+      .bank_index_i     (bank_index_i),
+      .credit_normal_i  (xrsp_credit_normal_i),
+      .credit_reserved_i(xrsp_credit_reserved_i),
+      .normal_credit_o  (normal_credit),
+      .queue_pop_i      (queue_valid),
+      .queue_rsp_i      (queue_rsp),
+      .queue_cu_i       (queue_cu),
+      .queue_hold_o     (queue_hold),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_grant_o      (cmd_grant),
+      .xrsp_valid_o     (xrsp_valid_o),
+      .xrsp_o           (xrsp_o),
+      .xrsp_cu_o        (xrsp_cu_o),
+      .xrsp_lane_o      (xrsp_lane_o)
+  );
 
   // Write-backs leave from A
-  logic [  WbDepth-1:0] wb_entry_valid;
-  logic [LineAddrW-1:0] wb_entry_line  [WbDepth];
+  logic [  WbSlots-1:0] wb_entry_valid;
+  logic [LineAddrW-1:0] wb_entry_line  [WbSlots];
 
   rz_l2_wb_queue #(
       .Depth   (WbDepth),
@@ -876,7 +936,6 @@ module rz_l2_bank
   ) u_wb_queue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .enable_i     (enable_q),
       .push_i       (wb_push),
       .push_line_i  (wb_push_line),
       .push_data_i  (wb_push_data),
@@ -893,7 +952,7 @@ module rz_l2_bank
   always_comb begin
     rd_block = (m_valid && m_evict && (m_evict_line == rd_line)) ||
         (wb_push && (wb_push_line == rd_line));
-    for (int unsigned i = 0; i < WbDepth; i++) begin
+    for (int unsigned i = 0; i < WbSlots; i++) begin
       if (wb_entry_valid[i] && (wb_entry_line[i] == rd_line)) rd_block = 1'b1;
     end
   end
@@ -979,6 +1038,17 @@ module rz_l2_bank
   done_for_accepted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       xreq_done_valid_o |-> in_pipe_q[xreq_done_cu_o[CuW-1:0]][xreq_done_lane_o]);
+
+  // No write-back of a line is still in the bank when its read is handed over
+  logic rd_sent_early;
+
+  always_comb begin
+    rd_sent_early = (m_valid && m_evict && (m_evict_line == mem_rd_o.line)) ||
+        (wb_push && (wb_push_line == mem_rd_o.line));
+    for (int unsigned i = 0; i < WbSlots; i++) begin
+      if (wb_entry_valid[i] && (wb_entry_line[i] == mem_rd_o.line)) rd_sent_early = 1'b1;
+    end
+  end
 
   // Shadow rows, to check that every row used in D is the set's current one
   tag_row_t shadow_tags_q[L2Sets];
@@ -1146,7 +1216,7 @@ module rz_l2_bank
       mem_rd_o
   ));
   wb_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push |-> 32'(wb_count) < WbDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push |-> 32'(wb_count) < WbSlots);
   retire_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(retire_count) <= RetireDepth);
   rsp_room_a :
@@ -1166,10 +1236,9 @@ module rz_l2_bank
   keep_row_read_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       keep_m_valid_q |-> row_dirty_read && (m_way == keep_m_way_q));
-  command_with_credit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_send |-> $onehot(
-      cmd_grant
-  ) && ((cmd_grant & xrsp_credit_reserved_i) != '0));
+  rd_after_write_back_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rd_valid_o && mem_rd_ready_i |-> !rd_sent_early);
   detector_in_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_detector.d_valid_q |-> d_valid && (d_req.cu == u_detector.d_cu_q));

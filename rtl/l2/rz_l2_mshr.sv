@@ -372,11 +372,21 @@ module rz_l2_mshr
   assign fill_merge_o = merge_q[fill_index_i];
   assign fill_keep_o  = fill_merge_o ? keep_rdata : '0;
 
-  // Memory reads in allocation order
+  // Memory reads in allocation order. The oldest waits in a head register,
+  // so the bank's hold check and the read leave from flops. An allocation
+  // goes straight to the head when nothing is queued ahead of it.
   logic                         rd_fifo_valid;
-  mshr_index_t                  rd_head;
+  mshr_index_t                  rd_fifo_head;
   logic                         rd_room;
   logic        [FifoCountW-1:0] unused_rd_count;
+  logic                         rd_head_valid_q;
+  mshr_index_t                  rd_head_q;
+  logic        [ LineAddrW-1:0] rd_line_q;
+  logic                         rd_head_free;
+  logic                         rd_bypass;
+
+  assign rd_head_free = !rd_head_valid_q || (rd_valid_o && rd_ready_i);
+  assign rd_bypass = alloc_i && !rd_fifo_valid && rd_head_free;
 
   rz_fifo #(
       .data_t(mshr_index_t),
@@ -384,18 +394,30 @@ module rz_l2_mshr
   ) u_rd_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(alloc_i),
+      .push_valid_i(alloc_i && !rd_bypass),
       .push_ready_o(rd_room),
       .push_data_i (alloc_index_o),
       .pop_valid_o (rd_fifo_valid),
-      .pop_ready_i (rd_valid_o && rd_ready_i),
-      .pop_data_o  (rd_head),
+      .pop_ready_i (rd_head_free),
+      .pop_data_o  (rd_fifo_head),
       .count_o     (unused_rd_count)
   );
 
-  assign rd_valid_o = enable_i && rd_fifo_valid && !rd_block_i;
-  assign rd_line_o  = line_q[rd_head];
-  assign rd_mshr_o  = rd_head;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_head_valid_q <= 1'b0;
+      rd_head_q       <= '0;
+      rd_line_q       <= '0;
+    end else if (rd_head_free) begin
+      rd_head_valid_q <= rd_fifo_valid || alloc_i;
+      rd_head_q       <= rd_fifo_valid ? rd_fifo_head : alloc_index_o;
+      rd_line_q       <= rd_fifo_valid ? line_q[rd_fifo_head] : alloc_line_i;
+    end
+  end
+
+  assign rd_valid_o = enable_i && rd_head_valid_q && !rd_block_i;
+  assign rd_line_o  = rd_line_q;
+  assign rd_mshr_o  = rd_head_q;
 
   // Entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -502,7 +524,7 @@ module rz_l2_mshr
   ready_is_queued_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q & ~queued_q) == '0);
   rd_fifo_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> rd_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i && !rd_bypass |-> rd_room);
   grant_backed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_count <= free_count_q);
   grant_not_owed_a :
@@ -517,9 +539,15 @@ module rz_l2_mshr
       visit_i && grant_q[visit_cu_i[CuW-1:0]] |=> !grant_q[$past(visit_cu_i[CuW-1:0])]);
   rd_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_valid_o && !rd_ready_i && !rd_block_i |=> rd_fifo_valid && $stable(
-      rd_head
+      rd_head_valid_q && !(rd_valid_o && rd_ready_i) |=> rd_head_valid_q && $stable(
+      rd_head_q
+  ) && $stable(
+      rd_line_q
   ));
+  rd_head_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_head_valid_q |-> valid_q[rd_head_q] && (line_q[rd_head_q] == rd_line_q) &&
+      !filled_q[rd_head_q]);
 
   // One install per allocation
   logic [NumMshr-1:0] installed_q;

@@ -75,6 +75,7 @@ module rz_l2_row_stage
   typedef logic [L2Ways-1:0][LineBytes-1:0] dirty_row_t;
 
   logic                       m_valid_q;
+  logic                       m_done_q;
   l2_src_e                    m_src_q;
   logic                       m_retry_q;
   l2_req_t                    m_req_q;
@@ -110,6 +111,7 @@ module rz_l2_row_stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_valid_q       <= 1'b0;
+      m_done_q        <= 1'b0;
       m_src_q         <= L2_SRC_XREQ;
       m_retry_q       <= 1'b0;
       m_set_q         <= '0;
@@ -127,6 +129,7 @@ module rz_l2_row_stage
       m_det_q         <= '0;
     end else begin
       m_valid_q       <= load_i;
+      m_done_q        <= load_i && (src_i == L2_SRC_XREQ);
       m_src_q         <= src_i;
       m_retry_q       <= retry_i;
       m_set_q         <= set_i;
@@ -176,7 +179,7 @@ module rz_l2_row_stage
   assign row_tags_o = m_tag_row_q;
   assign row_dirty_o = m_dirty_row_q;
 
-  assign done_valid_o = m_valid_q && (m_src_q == L2_SRC_XREQ);
+  assign done_valid_o = m_done_q;
   assign done_cu_o = m_req_q.cu;
   assign done_lane_o = m_req_q.lane;
   assign done_retry_o = m_retry_q;
@@ -194,6 +197,9 @@ module rz_l2_row_stage
   row_write_or_read_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_valid_q |-> !(m_dirty_write_q && m_dirty_read_q));
+  done_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_done_q == (m_valid_q && (m_src_q == L2_SRC_XREQ)));
   retry_only_xreq_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_valid_q && m_retry_q |-> m_src_q == L2_SRC_XREQ);

@@ -1,5 +1,5 @@
 // Tag stage of the L2 bank and the D-stage register it loads. It picks an
-// MSHR replay, then a walk-engine access, then the offered crossbar flit,
+// MSHR replay, then a walk-engine access, then the head of the input buffer,
 // decodes the access and decides whether it reads the tag and dirty rows,
 // takes them from the access ahead of it, waits, or goes on marked for retry.
 // Line state, PLRU and the MSHR match are copied into D with the D-stage
@@ -14,7 +14,6 @@ module rz_l2_tag_stage
     parameter int unsigned RspDepth = 8,
     parameter int unsigned RspCuLimit = 4,
     parameter int unsigned RetireDepth = 8,
-    parameter type xreq_t = rz_xreq_t,
     parameter type mem_fill_t = rz_mem_fill_t,
     localparam int unsigned RspCountW = $clog2(RspDepth + 1),
     localparam int unsigned RetireCountW = $clog2(RetireDepth + 1)
@@ -23,12 +22,10 @@ module rz_l2_tag_stage
     input logic rst_ni,
     input logic enable_i,
 
-    // Request network
-    input  logic     xreq_valid_i,
-    output logic     xreq_ready_o,
-    input  xreq_t    xreq_i,
-    input  rz_lane_e xreq_lane_i,
-    output logic     accept_o,
+    // Crossbar flit at the head of the input buffer
+    input  logic    xreq_valid_i,
+    input  l2_req_t xreq_i,
+    output logic    xreq_take_o,
 
     // MSHR replays
     input  logic                  replay_valid_i,
@@ -219,30 +216,13 @@ module rz_l2_tag_stage
   logic                   t_install_merge_q;
   logic                   t_advance;
   logic                   t_free_next;
-  l2_req_t                xreq_req;
-
-  logic                   unused_xreq;
-  assign unused_xreq = xreq_i.drain;
-
-  always_comb begin
-    xreq_req.kind   = xreq_i.kind;
-    xreq_req.cu     = xreq_i.cu;
-    xreq_req.lane   = xreq_lane_i;
-    xreq_req.id     = xreq_i.id;
-    xreq_req.addr   = xreq_i.addr;
-    xreq_req.mask   = xreq_i.mask;
-    xreq_req.data   = xreq_i.data;
-    xreq_req.amo    = xreq_i.amo;
-    xreq_req.size64 = xreq_i.size64;
-    xreq_req.order  = xreq_i.order;
-    xreq_req.scope  = xreq_i.scope;
-  end
+  logic                   xreq_load;
 
   assign t_free_next = !t_valid_q || t_advance;
   assign replay_ready_o = t_free_next;
   assign walk_ready_o = t_free_next && !replay_valid_i;
-  assign xreq_ready_o = enable_i && t_free_next && !replay_valid_i && !walk_valid_i;
-  assign accept_o = xreq_valid_i && xreq_ready_o;
+  assign xreq_take_o = enable_i && t_free_next && !replay_valid_i && !walk_valid_i;
+  assign xreq_load = xreq_take_o && xreq_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,7 +235,7 @@ module rz_l2_tag_stage
       t_install_q <= 1'b0;
       t_install_merge_q <= 1'b0;
     end else if (t_free_next) begin
-      t_valid_q <= replay_valid_i || walk_valid_i || accept_o;
+      t_valid_q <= replay_valid_i || walk_valid_i || xreq_load;
       t_src_q <= replay_valid_i ? L2_SRC_REPLAY : (walk_valid_i ? walk_src_i : L2_SRC_XREQ);
       t_mshr_q <= replay_index_i;
       t_slot_q <= replay_slot_i;
@@ -268,7 +248,7 @@ module rz_l2_tag_stage
 
   always_ff @(posedge clk_i) begin
     if (t_free_next) begin
-      t_req_q <= replay_valid_i ? replay_target_i : (walk_valid_i ? walk_req_i : xreq_req);
+      t_req_q <= replay_valid_i ? replay_target_i : (walk_valid_i ? walk_req_i : xreq_i);
     end
   end
 
@@ -479,9 +459,9 @@ module rz_l2_tag_stage
 
 `ifndef SYNTHESIS
   replay_first_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> !replay_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xreq_load |-> !replay_valid_i);
   walk_before_xreq_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> !walk_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xreq_load |-> !walk_valid_i);
   walk_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_valid_i |-> (walk_src_i == L2_SRC_WALK) || (walk_src_i == L2_SRC_FINISH));

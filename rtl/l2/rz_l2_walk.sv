@@ -291,16 +291,17 @@ module rz_l2_walk
     end
   end
 
-  // One drain request, in the cycle we leave the handover
-  logic drain_sent_q;
+  // One drain request, from a flop, in the first cycle of the drain. The
+  // handover count takes in the bank's write-back output register, so every
+  // write-back the walk made has reached the memory port by then.
+  logic drain_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) drain_sent_q <= 1'b0;
-    else if (state_q != WalkDrain) drain_sent_q <= 1'b0;
-    else drain_sent_q <= 1'b1;
+    if (!rst_ni) drain_req_q <= 1'b0;
+    else drain_req_q <= (state_q == WalkHandover) && (ahead_q == '0);
   end
 
-  assign drain_req_o = (state_q == WalkDrain) && !drain_sent_q;
+  assign drain_req_o = drain_req_q;
 
   // Access into the tag stage
   l2_req_t visit_req;
@@ -370,7 +371,7 @@ module rz_l2_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_req_o |=> !drain_req_o);
   drain_done_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drain_done_i |-> (state_q == WalkDrain) && drain_sent_q);
+      drain_done_i |-> (state_q == WalkDrain) && !drain_req_q);
   park_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_i |-> state_q == WalkPark);
   maint_waits_a :
