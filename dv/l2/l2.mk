@@ -12,12 +12,18 @@ L2_SEED ?= 1
 L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full mshr_idle mshr_owed atomic_rate latency throughput random \
   random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race walk_starve sys_starve \
   merge_read merge_join merge_error merge_retire merge_many walk_maint plru_reuse walk_way_reuse retire_forward \
-  miss_stream fill_reset install_room beat_join drain_wait install_atomic rsp_pool
+  miss_stream fill_reset install_room beat_join drain_wait install_atomic rsp_pool buffer_retry \
+  credit_race drain_cmd_wait
+# The testbench runs at the default crossbar depth of one. A second binary at
+# depth two runs the tests where a credit can come back while another is out.
+L2_TESTS_DEPTH2 ?= smoke random rsp_pool atomic_rate throughput credit_race drain_cmd_wait \
+  buffer_retry walk_race
 # Lint builds, CUs x banks. The bank index is a port of the lint wrapper.
 L2_LINT_BUILDS := 16x8 4x2 2x1
 
-L2_BINARIES := $(L2_BUILD)/Vtb_rz_l2_bank
-L2_RESULTS := $(foreach t,$(L2_TESTS),$(L2_BUILD)/$(t).$(L2_SEED).result)
+L2_BINARIES := $(L2_BUILD)/Vtb_rz_l2_bank $(L2_BUILD)/depth2/Vtb_rz_l2_bank
+L2_RESULTS := $(foreach t,$(L2_TESTS),$(L2_BUILD)/$(t).$(L2_SEED).result) \
+  $(foreach t,$(filter $(L2_TESTS),$(L2_TESTS_DEPTH2)),$(L2_BUILD)/depth2/$(t).$(L2_SEED).result)
 
 .PHONY: test-l2 lint-l2
 
@@ -34,15 +40,26 @@ $(L2_BUILD)/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
 	  $(call relative,$(L2_RTL) $(L2_TB)) > $(L2_BUILD)/build.log 2>&1 \
 	  || { echo "FAIL l2 build (see $(L2_BUILD)/build.log)"; exit 1; }
 
-$(L2_RESULTS): $(L2_BUILD)/Vtb_rz_l2_bank
+$(L2_BUILD)/depth2/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
+	@mkdir -p $(L2_BUILD)/depth2
+	+@verilator --binary --timing --assert $(COV_VFLAGS) $(call unit_build,$(L2_VERILATOR_OPT)) \
+	  -Wno-fatal -Wno-lint -Wno-style -GXbarDepth=2 \
+	  --top-module tb_rz_l2_bank --Mdir $(L2_BUILD)/depth2/obj -o $(L2_BUILD)/depth2/Vtb_rz_l2_bank \
+	  $(call relative,$(L2_RTL) $(L2_TB)) > $(L2_BUILD)/depth2/build.log 2>&1 \
+	  || { echo "FAIL l2 depth 2 build (see $(L2_BUILD)/depth2/build.log)"; exit 1; }
+
+$(filter-out $(L2_BUILD)/depth2/%,$(L2_RESULTS)): $(L2_BUILD)/Vtb_rz_l2_bank
+$(filter $(L2_BUILD)/depth2/%,$(L2_RESULTS)): $(L2_BUILD)/depth2/Vtb_rz_l2_bank
 
 $(L2_BUILD)/%.result: FORCE
-	@run=$*; name=$${run%.*}; seed=$${run##*.}; log=$(L2_BUILD)/$$name.log; \
-	if $(L2_BUILD)/Vtb_rz_l2_bank +test=$$name +verilator+rand+reset+2 \
+	@sub=$$(dirname $*); run=$$(basename $*); name=$${run%.*}; seed=$${run##*.}; \
+	dir=$(L2_BUILD)/$$sub; log=$$dir/$$name.log; \
+	label=$$name; [ "$$sub" = . ] || label=$$sub/$$name; \
+	if $$dir/Vtb_rz_l2_bank +test=$$name +verilator+rand+reset+2 \
 	    +verilator+seed+$$seed > $$log 2>&1 && grep -q "^PASS l2/$$name$$" $$log; then \
-	  grep "^PASS l2/$$name$$" $$log; \
+	  echo "PASS l2/$$label"; \
 	else \
-	  echo "FAIL l2/$$name (see $$log)"; \
+	  echo "FAIL l2/$$label (see $$log)"; \
 	fi > $@
 
 test-l2: $(L2_RESULTS)

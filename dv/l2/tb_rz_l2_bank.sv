@@ -1,5 +1,7 @@
 // Unit testbench of rz_l2_bank, one test per run (+test=NAME)
-module tb_rz_l2_bank;
+module tb_rz_l2_bank #(
+    parameter int unsigned XbarDepth = rz_pkg::RzDefaultCfg.xbar_depth
+);
   import rz_pkg::*;
 
   localparam int unsigned NumCu = 16;
@@ -12,12 +14,11 @@ module tb_rz_l2_bank;
       num_banks: NumBanks,
       det_entries: RzDefaultCfg.det_entries,
       sync_slots: RzDefaultCfg.sync_slots,
-      xbar_depth: RzDefaultCfg.xbar_depth,
+      xbar_depth: XbarDepth,
       wbq_depth: RzDefaultCfg.wbq_depth,
       addr_w: AddrW
   };
   localparam int unsigned Queues = NumCu * NumLanes;
-  localparam int unsigned CreditDepth = 2;
   localparam int unsigned SyncSlots = Cfg.sync_slots;
 
   // Bounded waits of the interface specification, for the default build
@@ -118,6 +119,9 @@ module tb_rz_l2_bank;
   int unsigned     lat_max = 40;
   bit              hold_fills = 1'b0;
   int unsigned     b_lat_max = 0;
+  int unsigned     withdraw_pct = 0;
+  bit              hold_answers = 1'b0;
+  bit              hold_reserved_credit[NumCu];
 
   // Counters
   int unsigned     errors = 0;
@@ -135,6 +139,8 @@ module tb_rz_l2_bank;
   int unsigned     merges = 0;
   int unsigned     merge_fills = 0;
   int unsigned     retire_fills = 0;
+  int unsigned     drain_cmd_events = 0;
+  bit              bank_was_reset = 1'b0;
 
   function automatic void fail(string msg);
     errors++;
@@ -195,8 +201,11 @@ module tb_rz_l2_bank;
 
   // Request queues, one per (CU, lane), and the pipeline occupancy
   rz_xreq_t        pending     [Queues] [$];
-  bit              in_pipe     [Queues];
-  longint unsigned accept_cycle[Queues];
+  bit              in_pipe      [Queues];
+  longint unsigned accept_cycle [Queues];
+  longint unsigned t_entry_cycle[Queues];
+  bit              retried_last [Queues];
+  int unsigned     behind_retried = 0;
   int unsigned     next_id     [ NumCu];
   int unsigned     rr_cu = 0;
 
@@ -226,7 +235,8 @@ module tb_rz_l2_bank;
   int unsigned acquires_out[NumCu];
   logic [NumCu-1:0] stale_cus[longint unsigned];
 
-  // Reserved response lane, one slot per CU, and drain-dones still to send
+  // Reserved response lane, one slot per CU, and drain-dones still to send.
+  // The L1 answers a drain command once the crossbar has handed it over.
   typedef struct {
     int unsigned     cu;
     longint unsigned due;
@@ -239,6 +249,8 @@ module tb_rz_l2_bank;
   int unsigned     outstanding_ids      [NumCu];
   longint unsigned last_rsp_latency = 0;
   longint unsigned max_hit_latency = 0;
+  int unsigned     responses_to  [NumCu];
+  longint unsigned command_cycle = 0;
 
   // Request builders
   task automatic push(int unsigned cu, rz_lane_e lane, rz_xreq_t flit);
@@ -556,13 +568,13 @@ module tb_rz_l2_bank;
       return;
     end
     if (xrsp.bank != BankIdW'(BankIndex)) fail("wrong bank field in a drain command");
-    if (!credit_reserved[xrsp_cu])
+    if (command_slot[xrsp_cu])
       fail($sformatf("drain command to cu %0d without credit", xrsp_cu));
     foreach (answers[i]) begin
       if (answers[i].cu == xrsp_cu) fail($sformatf("second drain command to cu %0d", xrsp_cu));
     end
     command_slot[xrsp_cu] = 1'b1;
-    answers.push_back('{cu: xrsp_cu, due: cycle + $urandom_range(20, 2)});
+    command_cycle = cycle;
   endtask
 
   // Response check
@@ -576,7 +588,10 @@ module tb_rz_l2_bank;
     end
     if (xrsp.kind == RZ_XRSP_DRAIN_CMD) fail("drain command on the normal lane");
     responses++;
-    if (!credit_normal[xrsp_cu]) fail($sformatf("response to cu %0d without credit", xrsp_cu));
+    responses_to[xrsp_cu]++;
+    if (slots_used[xrsp_cu] >= XbarDepth) begin
+      fail($sformatf("response to cu %0d without credit", xrsp_cu));
+    end
     if (!expected.exists(key)) begin
       fail($sformatf("unexpected response cu %0d id %0d kind %0d", xrsp_cu, xrsp.id, xrsp.kind));
       return;
@@ -612,8 +627,16 @@ module tb_rz_l2_bank;
     end
   endtask
 
-  // Crossbar credit model: two slots per CU, drained at random
-  int unsigned slots_used[NumCu];
+  // Crossbar model of the response network. A normal crosspoint holds
+  // XbarDepth flits and a reserved one holds one. The crossbar's output
+  // register for each L1 takes at most one flit per cycle, a drain command
+  // first, with credit_pct percent chance, and its credit comes back as a
+  // pulse in the next cycle. A reserved credit held back by
+  // hold_reserved_credit is returned once the hold ends.
+  int unsigned slots_used     [NumCu];
+  bit          normal_pulse   [NumCu];
+  bit          reserved_pulse [NumCu];
+  int unsigned reserved_owed  [NumCu];
 
   // Memory model
   typedef struct {
@@ -722,6 +745,11 @@ module tb_rz_l2_bank;
     walk_was_visiting = visiting;
   end
 
+  // An offer the bank did not take stays, as in the crossbar's offer
+  // register, unless withdraw_pct lets it go
+  bit          offer_held = 1'b0;
+  int unsigned offer_queue = 0;
+
   // Drive at the falling edge
   always @(negedge clk) begin
     int unsigned pick;
@@ -735,7 +763,14 @@ module tb_rz_l2_bank;
     if (rst_n) begin
       // Offer a head: reserved lane first, then normal, round-robin over CUs
       found = 1'b0;
-      if ($urandom_range(99) < offer_pct) begin
+      if (offer_held && ($urandom_range(99) >= withdraw_pct)) begin
+        found = 1'b1;
+        xreq_valid <= 1'b1;
+        xreq <= pending[offer_queue][0];
+        xreq_lane <= rz_lane_e'(offer_queue % NumLanes);
+      end
+      offer_held = 1'b0;
+      if (!found && $urandom_range(99) < offer_pct) begin
         for (int lane = NumLanes - 1; lane >= 0 && !found; lane--) begin
           for (int unsigned k = 0; k < NumCu && !found; k++) begin
             pick = (rr_cu + k) % NumCu;
@@ -744,6 +779,7 @@ module tb_rz_l2_bank;
                     pending[q][0]
                 ) && acquires_out[pick] >= SyncSlots)) begin
               found = 1'b1;
+              offer_queue = q;
               xreq_valid <= 1'b1;
               xreq <= pending[q][0];
               xreq_lane <= rz_lane_e'(lane);
@@ -780,11 +816,8 @@ module tb_rz_l2_bank;
     end
 
     for (int unsigned c = 0; c < NumCu; c++) begin
-      credit_normal[c] <= rst_n && (slots_used[c] < CreditDepth) &&
-          ($urandom_range(99) < credit_pct);
-    end
-    for (int unsigned c = 0; c < NumCu; c++) begin
-      credit_reserved[c] <= rst_n && !command_slot[c] && ($urandom_range(99) < credit_pct);
+      credit_normal[c]   <= rst_n && normal_pulse[c];
+      credit_reserved[c] <= rst_n && reserved_pulse[c];
     end
     mem_drain_done <= rst_n && drain_pulse;
     drain_pulse = 1'b0;
@@ -799,6 +832,7 @@ module tb_rz_l2_bank;
           drain_req) begin
         fail("valid or ready output high in reset");
       end
+      offer_held = 1'b0;
     end else begin
       cycle++;
 
@@ -807,8 +841,18 @@ module tb_rz_l2_bank;
         int unsigned q;
         q = queue_of(xreq.cu, xreq_lane);
         if (in_pipe[q]) fail("accepted a second flit of one CU and lane");
+        for (int unsigned i = 0; i < 2; i++) begin
+          if (dut.u_req_input.valid_q[i] && (dut.u_req_input.req_q[i].cu != xreq.cu) &&
+              retried_last[queue_of(dut.u_req_input.req_q[i].cu, dut.u_req_input.req_q[i].lane)]) begin
+            behind_retried++;
+          end
+        end
         in_pipe[q] = 1'b1;
         accept_cycle[q] = cycle;
+      end
+      offer_held = xreq_valid && !xreq_ready;
+      if (dut.u_tag_stage.xreq_load) begin
+        t_entry_cycle[queue_of(dut.head_req.cu, dut.head_req.lane)] = cycle;
       end
       if (done_valid) begin
         int unsigned q;
@@ -818,6 +862,7 @@ module tb_rz_l2_bank;
                ));
         end else begin
           in_pipe[q] = 1'b0;
+          retried_last[q] = done_retry;
           track_walk_turns(q, done_retry);
           if (done_retry) begin
             retries++;
@@ -832,19 +877,30 @@ module tb_rz_l2_bank;
         if (!(done_valid && !done_retry)) fail("error pulse without a commit");
       end
 
-      // Response side
+      // Response side. A flit is taken from its crosspoint at the earliest
+      // one cycle after it was written.
       for (int unsigned c = 0; c < NumCu; c++) begin
-        if (slots_used[c] != 0 && $urandom_range(99) < 60) slots_used[c]--;
-      end
-      for (int unsigned c = 0; c < NumCu; c++) begin
-        if (command_slot[c] && $urandom_range(99) < 40) command_slot[c] = 1'b0;
+        normal_pulse[c]   = 1'b0;
+        reserved_pulse[c] = 1'b0;
+        if (command_slot[c] && $urandom_range(99) < credit_pct) begin
+          command_slot[c] = 1'b0;
+          answers.push_back('{cu: c, due: cycle + $urandom_range(20, 2)});
+          reserved_owed[c]++;
+        end else if (slots_used[c] != 0 && $urandom_range(99) < credit_pct) begin
+          slots_used[c]--;
+          normal_pulse[c] = 1'b1;
+        end
+        if (reserved_owed[c] != 0 && !hold_reserved_credit[c]) begin
+          reserved_owed[c]--;
+          reserved_pulse[c] = 1'b1;
+        end
       end
       if (xrsp_valid) begin
         check_response();
         if (xrsp_lane == RZ_LANE_NORMAL) slots_used[xrsp_cu]++;
       end
       for (int i = int'(answers.size()) - 1; i >= 0; i--) begin
-        if (answers[i].due <= cycle) begin
+        if (!hold_answers && answers[i].due <= cycle) begin
           drain_done(answers[i].cu);
           answers.delete(i);
         end
@@ -1438,7 +1494,10 @@ module tb_rz_l2_bank;
     read_back("atomic_rate");
   endtask
 
-  // Read-hit latency from the offered flit to the response flit
+  // Read-hit latency from the offered flit to the response flit. The
+  // response output register adds one cycle to the five of the pipeline.
+  localparam int unsigned HitLatency = 6;
+
   task automatic test_latency();
     line_t line;
     line = make_line(400, 11);
@@ -1448,7 +1507,9 @@ module tb_rz_l2_bank;
     read(1, line);
     run_until_idle("latency");
     $display("INFO latency: read hit %0d cycles in the bank", last_rsp_latency);
-    if (last_rsp_latency > 5) fail($sformatf("read hit took %0d cycles", last_rsp_latency));
+    if (last_rsp_latency > HitLatency) begin
+      fail($sformatf("read hit took %0d cycles, above %0d", last_rsp_latency, HitLatency));
+    end
   endtask
 
   // Uniform read hits and a read/write mix, accepted flits per cycle
@@ -1545,10 +1606,15 @@ module tb_rz_l2_bank;
     foreach (mem[line]) acked[line] = mem[line];
     foreach (mshr_busy[i]) mshr_busy[i] = 1'b0;
     for (int unsigned c = 0; c < NumCu; c++) begin
-      slots_used[c]   = 0;
-      acquires_out[c] = 0;
-      command_slot[c] = 1'b0;
+      slots_used[c]     = 0;
+      normal_pulse[c]   = 1'b0;
+      reserved_pulse[c] = 1'b0;
+      reserved_owed[c]  = 0;
+      acquires_out[c]   = 0;
+      command_slot[c]   = 1'b0;
     end
+    foreach (retried_last[q]) retried_last[q] = 1'b0;
+    bank_was_reset = 1'b1;
     answers.delete();
     stale_cus.delete();
     gold.delete();
@@ -2681,10 +2747,24 @@ module tb_rz_l2_bank;
   endtask
 
   // A drain line on the reserved lane while 64 MSHRs with four targets each
-  // replay back to back. The head leaves T free for one cycle after each
-  // MSHR, so the drain waits at most for the four replays of one MSHR, that
-  // free cycle and the cycle in which it is offered.
-  localparam int unsigned DrainWaitBound = rz_l2_pkg::L2Targets + 2;
+  // replay back to back and three CUs keep normal reads offered. The head
+  // leaves T free for one cycle after each MSHR, and a reserved flit in the
+  // input buffer goes to T ahead of normal ones. It can still meet two
+  // normal flits in the buffer and one held in the offer, so it waits for at
+  // most three MSHRs' replays with their free cycles, plus the cycle in which
+  // it is offered. We measure from the offer to T.
+  localparam int unsigned DrainWaitBound = 3 * (rz_l2_pkg::L2Targets + 1) + 1;
+
+  bit normal_feed = 1'b0;
+
+  task automatic feed_hits(line_t lines[3]);
+    while (normal_feed) begin
+      for (int unsigned cu = 0; cu < 3; cu++) begin
+        if (pending[queue_of(cu, RZ_LANE_NORMAL)].size() < 2) read(cu, lines[cu]);
+      end
+      @(posedge clk);
+    end
+  endtask
 
   task automatic test_drain_wait();
     longint unsigned offered;
@@ -2693,6 +2773,12 @@ module tb_rz_l2_bank;
     int unsigned     queue;
     int unsigned     measured;
     line_t           drain_line;
+    line_t           warm[3];
+    foreach (warm[i]) begin
+      warm[i] = make_line(5300 + i, 40 + i);
+      read(i, warm[i]);
+    end
+    run_until_idle("drain_wait warm");
     hold_fills = 1'b1;
     lat_min = 1;
     lat_max = 1;
@@ -2703,6 +2789,11 @@ module tb_rz_l2_bank;
     end
     while ($countones(dut.u_mshr.valid_q) < NumMshr || !idle_heads()) @(posedge clk);
     repeat (20) @(posedge clk);
+    normal_feed = 1'b1;
+    fork
+      feed_hits(warm);
+    join_none
+    repeat (20) @(posedge clk);
     hold_fills = 1'b0;
     // Wait for the first installs, then offer drain lines one after another
     while (dut.u_mshr.queued_q == '0) @(posedge clk);
@@ -2711,15 +2802,17 @@ module tb_rz_l2_bank;
     queue = queue_of(NumCu - 1, RZ_LANE_RESERVED);
     for (int unsigned n = 0; n < 24; n++) begin
       drain_line = make_line(5200 + n, n);
+      t_entry_cycle[queue] = 0;
       write(NumCu - 1, drain_line, random_mask(), random_data(), 1'b1);
       offered = cycle;
-      while (!in_pipe[queue]) @(posedge clk);
-      waited = accept_cycle[queue] - offered;
+      while (t_entry_cycle[queue] == 0) @(posedge clk);
+      waited = t_entry_cycle[queue] - offered;
       if (waited > worst) worst = waited;
       measured++;
       while (pending[queue].size() != 0) @(posedge clk);
       if (dut.u_mshr.queued_q == '0) break;
     end
+    normal_feed = 1'b0;
     run_until_idle("drain_wait");
     $display("INFO drain_wait: %0d drain lines during the replays waited at most %0d cycles for T",
              measured, worst);
@@ -3017,6 +3110,205 @@ module tb_rz_l2_bank;
     miss_stream_phase("miss_stream 30% stores", 30);
   endtask
 
+  // A flit offered while the input buffer holds a retried head of another
+  // CU. No response credit comes back for a while, so the response queue
+  // fills and crossbar flits are retried in T. A fill replay then waits in T
+  // for room, and the retried heads, offered again, wait in the buffer.
+  task automatic test_buffer_retry();
+    line_t hot[4];
+    line_t miss;
+    int unsigned reads_before;
+    longint unsigned start;
+    foreach (hot[i]) begin
+      hot[i] = make_line(7000 + i, 2 + i);
+      read(i, hot[i]);
+    end
+    run_until_idle("buffer_retry warm");
+    hold_fills = 1'b1;
+    reads_before = mem_reads;
+    miss = make_line(7100, 9);
+    read(15, miss);
+    start = cycle;
+    while (mem_reads == reads_before && cycle - start < 200) @(posedge clk);
+    credit_pct = 0;
+    for (int unsigned n = 0; n < 6; n++) begin
+      for (int unsigned cu = 0; cu < 8; cu++) read(cu, hot[cu % 4]);
+    end
+    repeat (200) @(posedge clk);
+    if (retries == 0) fail("buffer_retry: nothing was retried with the response queue full");
+    hold_fills = 1'b0;
+    repeat (200) @(posedge clk);
+    credit_pct = 100;
+    run_until_idle("buffer_retry");
+    $display("INFO buffer_retry: %0d flits taken while the buffer held a retried head of another CU",
+             behind_retried);
+    if (behind_retried == 0) fail("buffer_retry: no flit was taken behind a retried head");
+    read_back("buffer_retry");
+  endtask
+
+  // Credit pulses that come back in the cycle in which the bank loads its
+  // output register for the same CU and lane, both as the pulse on the port
+  // and as the registered pulse that the load itself may spend. The first
+  // needs a crosspoint of two or more.
+  int unsigned race_port = 0;
+  int unsigned race_registered = 0;
+
+  always @(posedge clk) begin
+    int unsigned c;
+    if (rst_n && dut.u_rsp_port.queue_pop_i) begin
+      c = int'(dut.u_rsp_port.queue_cu_i);
+      if (credit_normal[c]) race_port++;
+      if (dut.u_rsp_port.normal_pulse_q[c]) race_registered++;
+    end
+  end
+
+  task automatic test_credit_race();
+    line_t lines[8];
+    foreach (lines[i]) begin
+      lines[i] = make_line(7200 + i, 10 + i);
+      read(i, lines[i]);
+    end
+    run_until_idle("credit_race warm");
+    credit_pct = 50;
+    for (int unsigned n = 0; n < 48; n++) begin
+      for (int unsigned cu = 0; cu < 4; cu++) begin
+        read(cu, lines[(n + cu) % 8]);
+        if (n % 4 == 0) atomic(cu + 4, lines[n % 8], 8 * cu, RZ_AMO_ADD, 1'b1, 64'(n));
+      end
+    end
+    run_until_idle("credit_race");
+    credit_pct = 100;
+    $display("INFO credit_race: %0d loads met a pulse on the port, %0d spent a registered pulse",
+             race_port, race_registered);
+    if (race_registered == 0) fail("credit_race: no load spent a registered pulse");
+    if (XbarDepth > 1 && race_port == 0) fail("credit_race: no pulse arrived with a load");
+    read_back("credit_race");
+  endtask
+
+  // A drain command that waits for its reserved credit while normal
+  // responses to the same CU keep flowing. CU 6 releases, CU 5 acquires and
+  // is promoted, and the command to CU 6 goes out. CU 6 releases again and
+  // CU 7 acquires, which waits for CU 6's next drain. The crossbar holds back
+  // CU 6's reserved credit, so when CU 6 answers the first command the
+  // second one is ordered and has no credit. CU 6's reads must still be
+  // answered, and the command must leave soon after the credit returns.
+  localparam int unsigned CommandAfterCredit = 5;
+
+  task automatic test_drain_cmd_wait();
+    line_t flag;
+    line_t lines[4];
+    int unsigned key_first;
+    int unsigned key_second;
+    int unsigned answered;
+    longint unsigned start;
+    longint unsigned waited;
+    longint unsigned released;
+    flag = make_line(7300, 5);
+    foreach (lines[i]) begin
+      lines[i] = make_line(7310 + i, 20 + i);
+      read(6, lines[i]);
+    end
+    read(5, flag);
+    run_until_idle("drain_cmd_wait warm");
+    hold_reserved_credit[6] = 1'b1;
+    hold_answers = 1'b1;
+
+    atomic(6, flag, 16, RZ_AMO_STORE, 1'b0, 64'd1, 64'd0, RZ_ORD_RELEASE, RZ_SCOPE_WG);
+    wait_response(last_key(6), "drain_cmd_wait first release");
+    atomic(5, flag, 16, RZ_AMO_LOAD, 1'b0, 64'd0, 64'd0, RZ_ORD_ACQUIRE, RZ_SCOPE_WG);
+    key_first = last_key(5);
+    start = cycle;
+    while (commands == 0 && cycle - start < 500) @(posedge clk);
+    if (commands != 1) fail("drain_cmd_wait: no drain command for the first promotion");
+    while (command_slot[6] && cycle - start < 500) @(posedge clk);
+
+    atomic(6, flag, 16, RZ_AMO_STORE, 1'b0, 64'd2, 64'd0, RZ_ORD_RELEASE, RZ_SCOPE_WG);
+    wait_response(last_key(6), "drain_cmd_wait second release");
+    atomic(7, flag, 16, RZ_AMO_LOAD, 1'b0, 64'd0, 64'd0, RZ_ORD_ACQUIRE, RZ_SCOPE_WG);
+    key_second = last_key(7);
+    repeat (30) @(posedge clk);
+    if (seen_data.exists(key_first) || seen_data.exists(key_second)) begin
+      fail("drain_cmd_wait: an acquire left before its drain");
+    end
+
+    // CU 6 answers the first command, and the second one is ordered
+    hold_answers = 1'b0;
+    wait_response(key_first, "drain_cmd_wait first acquire");
+    repeat (10) @(posedge clk);
+    if (!dut.cmd_valid[6]) fail("drain_cmd_wait: no second command waiting");
+
+    // Reads of CU 6 flow while the command waits
+    answered = responses_to[6];
+    waited = 0;
+    for (int unsigned n = 0; n < 24; n++) read(6, lines[n % 4]);
+    start = cycle;
+    while (responses_to[6] - answered < 24 && cycle - start < 2000) begin
+      @(posedge clk);
+      if (dut.cmd_valid[6]) waited++;
+    end
+    $display("INFO drain_cmd_wait: %0d responses to cu 6 in %0d cycles while its command waited %0d cycles",
+             responses_to[6] - answered, cycle - start, waited);
+    if (responses_to[6] - answered != 24) fail("drain_cmd_wait: reads of cu 6 held behind the command");
+    if (commands != 1) fail("drain_cmd_wait: second command sent without a reserved credit");
+    if (!dut.cmd_valid[6]) fail("drain_cmd_wait: second command no longer waiting");
+    if (seen_data.exists(key_second)) fail("drain_cmd_wait: second acquire left before its drain");
+
+    // The credit returns and the command leaves
+    hold_reserved_credit[6] = 1'b0;
+    released = cycle;
+    while (commands == 1 && cycle - released < 100) @(posedge clk);
+    if (commands != 2) begin
+      fail("drain_cmd_wait: second command not sent after its credit returned");
+    end else begin
+      $display("INFO drain_cmd_wait: second command sent %0d cycles after the credit was released",
+               command_cycle - released);
+      if (command_cycle - released > CommandAfterCredit) begin
+        fail($sformatf("drain_cmd_wait: command sent %0d cycles after its credit, above %0d",
+                       command_cycle - released, CommandAfterCredit));
+      end
+    end
+    run_until_idle("drain_cmd_wait");
+    if (!seen_data.exists(key_second)) fail("drain_cmd_wait: second acquire not answered");
+    read_back("drain_cmd_wait");
+  endtask
+
+  // Every credit is back in the bank's counters once the crosspoints of the
+  // model are empty, and the detector's command event counted each command
+  always @(posedge clk) begin
+    if (rst_n && event_drain_cmd) drain_cmd_events++;
+  end
+
+  task automatic check_credits();
+    longint unsigned start;
+    bit busy;
+    foreach (hold_reserved_credit[c]) hold_reserved_credit[c] = 1'b0;
+    hold_answers = 1'b0;
+    credit_pct = 100;
+    start = cycle;
+    busy = 1'b1;
+    while (busy && cycle - start < 10000) begin
+      @(posedge clk);
+      busy = xrsp_valid;
+      for (int unsigned c = 0; c < NumCu; c++) begin
+        if (slots_used[c] != 0 || command_slot[c] || reserved_owed[c] != 0 || normal_pulse[c] ||
+            reserved_pulse[c]) begin
+          busy = 1'b1;
+        end
+      end
+    end
+    repeat (4) @(posedge clk);
+    for (int unsigned c = 0; c < NumCu; c++) begin
+      if (32'(dut.u_rsp_port.normal_count_q[c]) != XbarDepth) begin
+        fail($sformatf("cu %0d: %0d normal response credits at the end, expected %0d", c,
+                       dut.u_rsp_port.normal_count_q[c], XbarDepth));
+      end
+      if (!dut.u_rsp_port.reserved_q[c]) fail($sformatf("cu %0d: reserved credit lost", c));
+    end
+    if (!bank_was_reset && drain_cmd_events != commands) begin
+      fail($sformatf("%0d drain command events for %0d commands", drain_cmd_events, commands));
+    end
+  endtask
+
   // Main
   string test_name;
 
@@ -3025,10 +3317,18 @@ module tb_rz_l2_bank;
     for (int unsigned c = 0; c < NumCu; c++) begin
       next_id[c] = 0;
       slots_used[c] = 0;
+      normal_pulse[c] = 1'b0;
+      reserved_pulse[c] = 1'b0;
+      reserved_owed[c] = 0;
+      hold_reserved_credit[c] = 1'b0;
+      responses_to[c] = 0;
       acquires_out[c] = 0;
       command_slot[c] = 1'b0;
     end
-    for (int unsigned q = 0; q < Queues; q++) in_pipe[q] = 1'b0;
+    for (int unsigned q = 0; q < Queues; q++) begin
+      in_pipe[q] = 1'b0;
+      retried_last[q] = 1'b0;
+    end
     for (int unsigned q = 0; q < Queues; q++) turn_waiting[q] = 1'b0;
     foreach (mshr_busy[i]) mshr_busy[i] = 1'b0;
     xreq_valid = 1'b0;
@@ -3084,8 +3384,13 @@ module tb_rz_l2_bank;
       "beat_join": fork test_beat_join(); join
       "drain_wait": fork test_drain_wait(); join
       "install_atomic": fork test_install_atomic(); join
+      "buffer_retry": fork test_buffer_retry(); join
+      "credit_race": fork test_credit_race(); join
+      "drain_cmd_wait": fork test_drain_cmd_wait(); join
       default: fail({"unknown test ", test_name});
     endcase
+
+    check_credits();
 
     if (commits == 0) fail("nothing committed");
     $display("INFO %s: %0d commits, %0d retries, %0d responses, %0d reads, %0d write-backs",
