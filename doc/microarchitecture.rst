@@ -167,9 +167,9 @@ reported with retry and offered again, as before. A buffered flit keeps its
 place behind the fill replays and the walk, and a reserved-lane flit may go
 to T ahead of a normal one in the buffer.
 
-The outcome register delays the outcome by one cycle. The crossbar still pops
-a committed head and returns its credit from the outcome, and still offers a
-retried head again after it.
+The outcome leaves flops of the bank's M stage, in the same cycle as before
+the input buffer. The crossbar still pops a committed head and returns its
+credit from the outcome, and still offers a retried head again after it.
 
 Bank response output
 ~~~~~~~~~~~~~~~~~~~~
@@ -197,9 +197,10 @@ A write-back in the port's buffer of its bank counts as handed over. A read
 is compared with that buffer as well as with the queue and the
 outstanding-write table, so a refetch of an evicted dirty line never
 overtakes its write-back while the write-back waits for the queue. A drain
-covers every write-back in the bank's buffer at the port, and the bank
-raises ``mem_drain_req_o`` only once its own write-back output register is
-empty, so every write-back the walk made is covered.
+covers every write-back in the bank's buffer at the port. The bank raises
+``mem_drain_req_o`` only once every write-back that was in the bank when the
+walk's last visit settled, its write-back output register included, has
+been handed over, so every write-back the walk made is covered.
 
 L1 to crossbar
 --------------
@@ -534,6 +535,58 @@ slots, held by a hazard             211     359     430     566
 With two slots per line the pipeline has room to spare, and the 64 MSHRs
 become the limit. About 61 of them are not held for owed CUs, and over a
 lifetime of 214 cycles they give 0.28 lines per cycle.
+
+Boundary registers
+~~~~~~~~~~~~~~~~~~
+
+Crossbar flits enter through the input buffer (``rz_l2_req_input``), whose
+ready flop and two entries are described under Bank request input above.
+T asks the buffer for a flit in every cycle it is free of replays and walk
+visits, and the buffer hands over its head or lets the offered flit pass
+straight through. The outcome comes from a valid flop of its own in the M
+stage, beside the CU, lane and retry flops that were there already.
+
+Responses leave through ``rz_l2_rsp_port``. It registers the crossbar's
+credit pulses, keeps a counter per CU for the normal lane (reset to
+``xbar_depth``) and a bit per CU for the reserved lane, and tells the
+response queue which CUs have a normal credit. A credit counts when the
+counter is above zero or a registered pulse for that CU is present. A drain
+command with a reserved credit wins the output register, and otherwise the
+queue's pick is loaded. The output register is not counted in the queue's
+eight entries or its limit of four per CU, because it sends in the cycle
+after every load.
+
+The MSHR keeps the oldest memory read in a head register, which an
+allocation enters directly when no read is queued. The hold against a
+write-back of the same line is checked between that register and the
+output register, and the write-back queue's output register is one of the
+places checked. The write-back queue keeps its four entries and adds the
+output register as a fifth slot, which the write-back room check and the
+walk's handover count include. The walk raises the drain request from a
+flop in the first cycle of its drain, as before, and the detector's three
+event pulses are registered once more in the bank.
+
+The table gives what each register adds to a path. A cycle counts from one
+clock edge to the next.
+
+===============================================  ==================
+Path                                             Cycles added
+===============================================  ==================
+L2 read hit, offered flit to response flit       1 (6 in all)
+outcome of a flit                                0
+response credit loop, at the bank                2 (register, pulse)
+request credit loop, at the bank                 0
+memory read, allocation to ``mem_rd_valid_o``    1
+write-back, A stage to ``mem_wb_valid_o``        1
+drain request                                    0
+detector events                                  1
+===============================================  ==================
+
+A buffered flit waits only while T is taken by replays, walk visits or a
+held access, so the figures hold for an idle bank. With one normal credit
+per CU (``xbar_depth`` 1) the bank can load a response for a CU again four
+cycles after the last one, when the crossbar's output register for that L1
+takes each flit in the cycle after it is written.
 
 L2 data array
 -------------
