@@ -1528,6 +1528,10 @@ module tb_rz_l2_bank #(
     run_until_idle("throughput reads");
     $display("INFO throughput: read hits %0d commits in %0d cycles", commits - first,
              cycle - start);
+    // One hit and one response per cycle, back to back
+    if (cycle - start > longint'(commits - first) + 2 * StreamSlack) begin
+      fail($sformatf("throughput: %0d read hits took %0d cycles", commits - first, cycle - start));
+    end
     first = commits;
     start = cycle;
     for (int unsigned n = 0; n < 40; n++) begin

@@ -61,7 +61,7 @@ module rz_l2_req_input
     offered.scope  = xreq_i.scope;
   end
 
-  // Head: a reserved-lane entry may pass an older normal one
+  // A reserved-lane entry passes an older normal one
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
       reserved[i] = valid_q[i] && (req_q[i].lane == RZ_LANE_RESERVED);
