@@ -549,10 +549,12 @@ stage, beside the CU, lane and retry flops that were there already.
 Responses leave through ``rz_l2_rsp_port``. It registers the crossbar's
 credit pulses, keeps a counter per CU for the normal lane (reset to
 ``xbar_depth``) and a bit per CU for the reserved lane, and tells the
-response queue which CUs have a normal credit. A credit counts when the
-counter is above zero or a registered pulse for that CU is present. A drain
-command with a reserved credit wins the output register, and otherwise the
-queue's pick is loaded. The output register is not counted in the queue's
+response queue which CUs have a normal credit. A normal credit is taken off
+its counter in the cycle its response sits in the output register, so that
+the counters do not wait for the queue's pick, and a CU has a credit when its
+counter and its registered pulse add up to more than the response in the
+register. A drain command with a reserved credit wins the output register,
+and otherwise the queue's pick is loaded. The output register is not counted in the queue's
 eight entries or its limit of four per CU, because it sends in the cycle
 after every load.
 

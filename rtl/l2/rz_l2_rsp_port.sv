@@ -4,7 +4,9 @@
 // credit at the load. The register can load again while its flit is on the
 // wire, because the crossbar takes any flit sent with a credit, so responses
 // leave one per cycle. A credit pulse is registered as it arrives, counts as
-// a credit at once and is added to its counter in the same cycle.
+// a credit at once and is added to its counter in the same cycle. A normal
+// credit comes off its counter while its response sits in the register, so
+// the counters never wait for the queue's pick.
 module rz_l2_rsp_port
   import rz_pkg::*;
 #(
@@ -56,14 +58,23 @@ module rz_l2_rsp_port
     end
   end
 
+  // Output register, declared ahead of the counters that read it
+  logic                  out_valid_q;
+  xrsp_t                 out_rsp_q;
+  logic     [ CuIdW-1:0] out_cu_q;
+  rz_lane_e              out_lane_q;
+
   // Credits at hand
-  logic [CountW-1:0] normal_count_q  [NumCu];
-  logic [ NumCu-1:0] reserved_q;
-  logic [ NumCu-1:0] reserved_credit;
+  logic     [CountW-1:0] normal_count_q  [NumCu];
+  logic     [ NumCu-1:0] normal_sent;
+  logic     [ NumCu-1:0] reserved_q;
+  logic     [ NumCu-1:0] reserved_credit;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCu; c++) begin
-      normal_credit_o[c] = (normal_count_q[c] != '0) || normal_pulse_q[c];
+      normal_sent[c] = out_valid_q && (out_lane_q == RZ_LANE_NORMAL) &&
+          (out_cu_q[CuW-1:0] == CuW'(c));
+      normal_credit_o[c] = (32'(normal_count_q[c]) + 32'(normal_pulse_q[c])) > 32'(normal_sent[c]);
     end
   end
 
@@ -94,19 +105,11 @@ module rz_l2_rsp_port
       reserved_q <= '1;
     end else begin
       for (int unsigned c = 0; c < NumCu; c++) begin
-        logic taken;
-        taken = queue_pop_i && (queue_cu_i[CuW-1:0] == CuW'(c));
-        normal_count_q[c] <= normal_count_q[c] + CountW'(normal_pulse_q[c]) - CountW'(taken);
+        normal_count_q[c] <= normal_count_q[c] + CountW'(normal_pulse_q[c]) - CountW'(normal_sent[c]);
       end
       reserved_q <= reserved_credit & ~(cmd_grant_o &{NumCu{cmd_send}});
     end
   end
-
-  // Output register
-  logic                 out_valid_q;
-  xrsp_t                out_rsp_q;
-  logic     [CuIdW-1:0] out_cu_q;
-  rz_lane_e             out_lane_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,6 +150,9 @@ module rz_l2_rsp_port
     normal_bounded_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(normal_count_q[c]) + 32'(normal_pulse_q[c]) <= Depth);
+    normal_sent_counted_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        normal_sent[c] |-> (32'(normal_count_q[c]) + 32'(normal_pulse_q[c])) != 0);
     reserved_bounded_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(reserved_q[c] && reserved_pulse_q[c]));

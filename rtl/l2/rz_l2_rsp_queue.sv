@@ -46,20 +46,22 @@ module rz_l2_rsp_queue
   localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1;
 
   logic  [ Depth-1:0] valid_q;
-  logic  [ CuIdW-1:0] cu_q            [Depth];
-  xrsp_t              rsp_q           [Depth];
+  logic  [ CuIdW-1:0] cu_q         [Depth];
+  xrsp_t              rsp_q        [Depth];
   // older_q[i][j] is set when entry i arrived before entry j
-  logic  [ Depth-1:0] older_q         [Depth];
+  logic  [ Depth-1:0] older_q      [Depth];
   logic  [ Depth-1:0] eligible;
   logic  [ Depth-1:0] select;
   logic  [IndexW-1:0] select_index;
   logic               pop;
-  logic               old_free_found;
-  logic  [IndexW-1:0] old_free_index;
-  logic               new_free_found;
-  logic  [IndexW-1:0] new_free_index;
-  logic               park_free_found;
-  logic  [IndexW-1:0] park_free_index;
+  logic  [ Depth-1:0] free;
+  logic  [ Depth-1:0] free_above;
+  logic  [ Depth-1:0] low_first;
+  logic  [ Depth-1:0] low_second;
+  logic  [ Depth-1:0] high_first;
+  logic  [ Depth-1:0] old_write;
+  logic  [ Depth-1:0] new_write;
+  logic  [ Depth-1:0] park_write;
 
   // Eligible entries and the oldest among them
   always_comb begin
@@ -83,81 +85,73 @@ module rz_l2_rsp_queue
   assign xrsp_o = rsp_q[select_index];
   assign xrsp_cu_o = cu_q[select_index];
 
-  // Free slots, lowest for the older push, highest for the younger and the
-  // next highest for the parked one
+  // Free slots, all found from valid_q at once so that no push waits for
+  // another's search. The older push takes the lowest free slot, the parked
+  // push the next one up (the lowest when there is no older push) and the
+  // younger push the highest. The tag stage leaves room for every push, so
+  // the three slots are always apart.
   always_comb begin
-    old_free_found = 1'b0;
-    old_free_index = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        old_free_found = 1'b1;
-        old_free_index = IndexW'(i);
-      end
-    end
-    new_free_found = 1'b0;
-    new_free_index = '0;
+    free = ~valid_q;
+    low_first = free & (~free + 1'b1);
+    free_above = free & ~low_first;
+    low_second = free_above & (~free_above + 1'b1);
+    high_first = '0;
     for (int unsigned i = 0; i < Depth; i++) begin
-      if (!valid_q[i] && !(push_old_i && old_free_index == IndexW'(i))) begin
-        new_free_found = 1'b1;
-        new_free_index = IndexW'(i);
-      end
-    end
-    park_free_found = 1'b0;
-    park_free_index = '0;
-    for (int unsigned i = 0; i < Depth; i++) begin
-      if (!valid_q[i] && !(push_old_i && old_free_index == IndexW'(i)) &&
-          !(push_new_i && new_free_index == IndexW'(i))) begin
-        park_free_found = 1'b1;
-        park_free_index = IndexW'(i);
-      end
+      if (free[i]) high_first = Depth'(1) << i;
     end
   end
 
+  assign old_write  = push_old_i ? low_first : '0;
+  assign park_write = !push_park_i ? '0 : (push_old_i ? low_second : low_first);
+  assign new_write  = push_new_i ? high_first : '0;
+
+  // A later push is younger than an earlier one of the same cycle, so the
+  // older push's row is cleared before the younger pushes mark it older.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       for (int unsigned i = 0; i < Depth; i++) older_q[i] <= '0;
     end else begin
       if (pop) valid_q[select_index] <= 1'b0;
-      if (push_old_i) begin
-        valid_q[old_free_index] <= 1'b1;
-        for (int unsigned i = 0; i < Depth; i++) begin
-          older_q[i][old_free_index] <= valid_q[i];
+      for (int unsigned j = 0; j < Depth; j++) begin
+        if (old_write[j]) begin
+          valid_q[j] <= 1'b1;
+          for (int unsigned i = 0; i < Depth; i++) older_q[i][j] <= valid_q[i];
+          older_q[j] <= '0;
         end
-        older_q[old_free_index] <= '0;
       end
-      if (push_new_i) begin
-        valid_q[new_free_index] <= 1'b1;
-        for (int unsigned i = 0; i < Depth; i++) begin
-          older_q[i][new_free_index] <= valid_q[i] || (push_old_i && old_free_index == IndexW'(i));
+      for (int unsigned j = 0; j < Depth; j++) begin
+        if (new_write[j]) begin
+          valid_q[j] <= 1'b1;
+          for (int unsigned i = 0; i < Depth; i++) older_q[i][j] <= valid_q[i] || old_write[i];
+          older_q[j] <= '0;
         end
-        older_q[new_free_index] <= '0;
       end
-      if (push_park_i) begin
-        valid_q[park_free_index] <= 1'b1;
-        for (int unsigned i = 0; i < Depth; i++) begin
-          older_q[i][park_free_index] <= valid_q[i] ||
-              (push_old_i && old_free_index == IndexW'(i)) ||
-              (push_new_i && new_free_index == IndexW'(i));
+      for (int unsigned j = 0; j < Depth; j++) begin
+        if (park_write[j]) begin
+          valid_q[j] <= 1'b1;
+          for (int unsigned i = 0; i < Depth; i++) begin
+            older_q[i][j] <= valid_q[i] || old_write[i] || new_write[i];
+          end
+          older_q[j] <= '0;
         end
-        older_q[park_free_index] <= '0;
       end
     end
   end
 
   // Payload needs no reset, valid_q guards every use.
   always_ff @(posedge clk_i) begin
-    if (push_old_i) begin
-      cu_q[old_free_index]  <= push_old_cu_i;
-      rsp_q[old_free_index] <= push_old_rsp_i;
-    end
-    if (push_new_i) begin
-      cu_q[new_free_index]  <= push_new_cu_i;
-      rsp_q[new_free_index] <= push_new_rsp_i;
-    end
-    if (push_park_i) begin
-      cu_q[park_free_index]  <= push_park_cu_i;
-      rsp_q[park_free_index] <= push_park_rsp_i;
+    for (int unsigned j = 0; j < Depth; j++) begin
+      if (old_write[j]) begin
+        cu_q[j]  <= push_old_cu_i;
+        rsp_q[j] <= push_old_rsp_i;
+      end else if (new_write[j]) begin
+        cu_q[j]  <= push_new_cu_i;
+        rsp_q[j] <= push_new_rsp_i;
+      end else if (park_write[j]) begin
+        cu_q[j]  <= push_park_cu_i;
+        rsp_q[j] <= push_park_rsp_i;
+      end
     end
   end
 
@@ -196,11 +190,17 @@ module rz_l2_rsp_queue
 
 `ifndef SYNTHESIS
   old_push_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_old_i |-> old_free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_old_i |-> $onehot(old_write));
   new_push_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_new_i |-> new_free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_new_i |-> $onehot(new_write));
   park_push_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_park_i |-> park_free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_park_i |-> $onehot(park_write));
+  pushes_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((old_write & new_write) | (old_write & park_write) | (new_write & park_write)) == '0);
+  pushes_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((old_write | new_write | park_write) & valid_q) == '0);
   one_selected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select));
   send_with_credit_a :
