@@ -4,18 +4,20 @@ module tb_l1;
 
   parameter int unsigned NumBanks = 8;
   parameter int unsigned SyncSlots = 4;
+  parameter int unsigned XbarDepth = 2;
 
   localparam rz_cfg_t Cfg = '{
       num_cu: 16,
       num_banks: NumBanks,
       det_entries: 256,
       sync_slots: SyncSlots,
-      xbar_depth: 2,
+      xbar_depth: XbarDepth,
       wbq_depth: 16,
       addr_w: AddrW
   };
   localparam int unsigned BankW = rz_clog2(NumBanks);
-  localparam int unsigned NormalDepth = 2;
+  localparam int unsigned NormalDepth = XbarDepth;
+  localparam int unsigned ReservedDepth = XreqReservedDepth;
   localparam int unsigned NumWaves = 8;
 
   // Clock, reset and DUT
@@ -91,6 +93,8 @@ module tb_l1;
   int  latency_max = 4;
   int  ack_latency_extra = 0;
   int  credit_delay = 0;
+  bit  pulse_on_send = 0;
+  int  pulse_hold_max = 6;
   int  drain_cmd_pct = 0;
   int  inval_pct = 0;
   int  foreign_pct = 0;
@@ -509,6 +513,9 @@ module tb_l1;
   flit_t  normal_buffer  [NumBanks][$];
   longint normal_return  [NumBanks][$];
   longint reserved_return[NumBanks][$];
+  longint normal_pulsed  [NumBanks][$];
+  longint reserved_pulsed[NumBanks][$];
+  int     pulses_at_send[2];
   flit_t  reserved_buffer[NumBanks][$];
   rsp_t   completions    [NumBanks][$];
   rsp_t   response_normal[NumBanks][$];
@@ -567,6 +574,19 @@ module tb_l1;
     return kind == RZ_XREQ_READ || kind == RZ_XREQ_WRITE || kind == RZ_XREQ_ATOMIC;
   endfunction
 
+  function automatic int unusable_pulses(int bank, rz_lane_e lane);
+    if (lane == RZ_LANE_NORMAL) begin
+      while (normal_pulsed[bank].size() != 0 && normal_pulsed[bank][0] < cycle - 3) begin
+        void'(normal_pulsed[bank].pop_front());
+      end
+      return normal_pulsed[bank].size();
+    end
+    while (reserved_pulsed[bank].size() != 0 && reserved_pulsed[bank][0] < cycle - 3) begin
+      void'(reserved_pulsed[bank].pop_front());
+    end
+    return reserved_pulsed[bank].size();
+  endfunction
+
   task automatic take_flit();
     flit_t  flit;
     longint line;
@@ -590,13 +610,23 @@ module tb_l1;
       fail("flit for a bank out of range");
       return;
     end
+    // A slot is a flit in the buffer, a credit not yet returned, or a
+    // returned credit that the L1 cannot have used yet: a pulse decided at
+    // edge d is registered at d + 1, picked from at the earliest in the
+    // cycle after, read into the output register and taken here at d + 4.
     if (xreq_lane == RZ_LANE_NORMAL) begin
-      if (!credit_normal[bank]) fail("normal flit without credit");
       if (normal_buffer[bank].size() + normal_return[bank].size() >= NormalDepth) fail("normal buffer overrun");
+      if (normal_buffer[bank].size() + normal_return[bank].size() + unusable_pulses(bank, RZ_LANE_NORMAL) >=
+          NormalDepth) begin
+        fail($sformatf("normal flit to bank %0d without credit", bank));
+      end
       normal_buffer[bank].push_back(flit);
     end else begin
-      if (!credit_reserved[bank]) fail("reserved flit without credit");
-      if (reserved_buffer[bank].size() + reserved_return[bank].size() >= 1) fail("reserved buffer overrun");
+      if (reserved_buffer[bank].size() + reserved_return[bank].size() >= ReservedDepth) fail("reserved buffer overrun");
+      if (reserved_buffer[bank].size() + reserved_return[bank].size() + unusable_pulses(bank, RZ_LANE_RESERVED) >=
+          ReservedDepth) begin
+        fail($sformatf("reserved flit to bank %0d without credit", bank));
+      end
       if (!(xreq.kind == RZ_XREQ_DRAIN_DONE || (xreq.kind == RZ_XREQ_WRITE && xreq.drain))) begin
         fail("reserved lane carries a flit that is not drain traffic");
       end
@@ -892,6 +922,33 @@ module tb_l1;
   // Cycle loop: sample, model, drive
   // ---------------------------------------------------------------------
 
+  // Sends the oldest due credit back unless it is stalled. With
+  // pulse_on_send it waits for a send on its lane, or pulse_hold_max cycles.
+  function automatic bit return_pulse(int bank, rz_lane_e lane, bit send);
+    longint due;
+    if (lane == RZ_LANE_NORMAL) begin
+      if (normal_return[bank].size() == 0) return 0;
+      due = normal_return[bank][0];
+    end else begin
+      if (reserved_return[bank].size() == 0) return 0;
+      due = reserved_return[bank][0];
+    end
+    if (due > cycle) return 0;
+    if (pulse_on_send) begin
+      if (!send && cycle - due < longint'(pulse_hold_max)) return 0;
+    end else if ($urandom_range(99, 0) < credit_stall_pct) begin
+      return 0;
+    end
+    if (lane == RZ_LANE_NORMAL) begin
+      void'(normal_return[bank].pop_front());
+      normal_pulsed[bank].push_back(cycle);
+    end else begin
+      void'(reserved_return[bank].pop_front());
+      reserved_pulsed[bank].push_back(cycle);
+    end
+    return 1;
+  endfunction
+
   logic [NumBanks-1:0] next_credit_normal;
   logic [NumBanks-1:0] next_credit_reserved;
   bit                  next_flush;
@@ -899,9 +956,17 @@ module tb_l1;
   bit                  force_inval = 0;
   bit                  force_flush = 0;
 
+  int fill_handshakes = 0;
+  bit output_in_reset = 0;
+  bit ready_at_edge[1:4];
+
   always @(posedge clk) begin
+    if (!rst_n && (cu_req_ready || xreq_valid || cu_rsp_valid || flush_done)) output_in_reset = 1;
     if (rst_n) begin
       cycle++;
+      if (cycle <= 4) ready_at_edge[cycle] = cu_req_ready;
+      // A registered response takes the front end in a cycle with a CU handshake
+      if (cu_req_valid && cu_req_ready && dut.u_front.select_item) fill_handshakes++;
       if (cu_req_valid && cu_req_ready) begin
         ops[driving].accepted = 1;
         ops[driving].issue_time = cycle;
@@ -936,15 +1001,14 @@ module tb_l1;
         next_flush = 1;
         force_flush = 0;
       end
+      // One return pulse per bank and lane and cycle, possibly late
       for (int bank = 0; bank < NumBanks; bank++) begin
-        while (normal_return[bank].size() != 0 && normal_return[bank][0] <= cycle) void'(normal_return[bank].pop_front());
-        while (reserved_return[bank].size() != 0 && reserved_return[bank][0] <= cycle) void'(reserved_return[bank].pop_front());
-        // A credit bit never drops without a flit taking it, as in the
-        // crossbar, but a returned credit may show up late.
-        next_credit_normal[bank] = (normal_buffer[bank].size() + normal_return[bank].size() < NormalDepth) &&
-            (credit_normal[bank] || ($urandom_range(99, 0) >= credit_stall_pct));
-        next_credit_reserved[bank] = (reserved_buffer[bank].size() + reserved_return[bank].size() < 1) &&
-            (credit_reserved[bank] || ($urandom_range(99, 0) >= credit_stall_pct));
+        next_credit_normal[bank] = 0;
+        next_credit_reserved[bank] = 0;
+        if (!pulse_on_send) begin
+          next_credit_normal[bank] = return_pulse(bank, RZ_LANE_NORMAL, 0);
+          next_credit_reserved[bank] = return_pulse(bank, RZ_LANE_RESERVED, 0);
+        end
       end
       if (driving < 0 && pending.size() != 0) begin
         int pick;
@@ -954,6 +1018,20 @@ module tb_l1;
       end
     end
     #1;
+    // Pulses held back for a send on their own bank and lane, which shows
+    // on the port now, go out in the cycle of that send.
+    if (rst_n && pulse_on_send) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        bit send_normal;
+        bit send_reserved;
+        send_normal = xreq_valid && (int'(xreq_bank) == bank) && (xreq_lane == RZ_LANE_NORMAL);
+        send_reserved = xreq_valid && (int'(xreq_bank) == bank) && (xreq_lane == RZ_LANE_RESERVED);
+        next_credit_normal[bank] = return_pulse(bank, RZ_LANE_NORMAL, send_normal);
+        next_credit_reserved[bank] = return_pulse(bank, RZ_LANE_RESERVED, send_reserved);
+        if (next_credit_normal[bank] && send_normal) pulses_at_send[0]++;
+        if (next_credit_reserved[bank] && send_reserved) pulses_at_send[1]++;
+      end
+    end
     cu_req_valid = rst_n && (driving >= 0);
     cu_req = (driving >= 0) ? ops[driving].req : '0;
     xrsp_valid = rst_n && next_rsp_valid;
@@ -1064,10 +1142,11 @@ module tb_l1;
     l1_share = (first_read_sent - ops[index].issue_time) + (ops[index].answer_time - 1 - first_read_answered);
     $display("INFO latency: request taken %0d, flit %0d, response in %0d, CU answer %0d, L1 share %0d cycles",
              ops[index].issue_time, first_read_sent, first_read_answered, ops[index].answer_time, l1_share);
-    // Five of the 20 cycles of an L1 miss that hits in the L2 belong to the
-    // L1: stage 0, stage 1 and the bank pick ahead of the flit register, then
-    // stages 1 and 2 for the response.
-    expect_true(l1_share <= 5, $sformatf("L1 share of a miss is %0d cycles", l1_share));
+    // Seven of the 20 cycles of an L1 miss that hits in the L2 belong to the
+    // L1: stage 0, stage 1, the bank pick and the flit read ahead of the
+    // output register, then the response register and stages 0 and 1 ahead
+    // of the answer from stage 2.
+    expect_true(l1_share <= 7, $sformatf("L1 share of a miss is %0d cycles", l1_share));
   endtask
 
   task automatic test_hits_under_misses();
@@ -1577,6 +1656,96 @@ module tb_l1;
                 "store before a wg release fence missing from memory");
   endtask
 
+  // Credit pulses held back until the L1 sends on their own bank and lane,
+  // first for a stream of misses into one bank, then for drains of lines
+  // that all map to it. The model checks every flit against its slots, and
+  // the end of the test checks the L1's counters.
+  task automatic test_credit_send_cycle();
+    int     index;
+    int     bank;
+    longint lines[$];
+    bank = 3 % NumBanks;
+    pulse_on_send = 1;
+    pulse_hold_max = 6;
+    latency_min = 2;
+    latency_max = 6;
+    cfg_high_water = 5'd31;
+    cfg_age_limit = 16'd0;
+    for (int t = 10; t < 16; t++) for (int k = 0; k < 8; k++) lines.push_back(make_line(bank + 8 * k, t));
+    foreach (lines[i]) issue(plain_req(RZ_OP_LOAD, lines[i], '1), i % NumWaves, index);
+    for (int w = 0; w < NumWaves; w++) wait_wave_idle(w);
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 16; i++) begin
+        issue(plain_req(RZ_OP_STORE, lines[16 * round + i], random_mask()), i % NumWaves, index);
+      end
+      for (int w = 0; w < NumWaves; w++) wait_wave_idle(w);
+      send_command(bank);
+      while (command_out[bank]) @(posedge clk);
+    end
+    foreach (lines[i]) issue(plain_req(RZ_OP_LOAD, lines[i], '1), i % NumWaves, index);
+    for (int w = 0; w < NumWaves; w++) wait_wave_idle(w);
+    $display("INFO credit_send_cycle: %0d normal and %0d reserved credits returned in a send cycle of their lane",
+             pulses_at_send[0], pulses_at_send[1]);
+    // A one-entry normal lane has no credit left to send with when one returns
+    if (NormalDepth > 1) expect_true(pulses_at_send[0] >= 8, "too few normal credits returned in a send cycle");
+    expect_true(pulses_at_send[1] >= 4, "too few reserved credits returned in a send cycle");
+  endtask
+
+  // A request offered from the first cycle out of reset is taken at the
+  // first edge at which the ready is high, which is the second edge
+  task automatic test_reset_first();
+    int     first;
+    int     index;
+    rz_cu_req_t req;
+    req = plain_req(RZ_OP_STORE, plain_lines[0], 64'hff);
+    tag_busy[0] = 1;
+    req.tag = 8'd0;
+    first = new_op(req, 0);
+    tag_owner[0] = first;
+    outstanding[0]++;
+    driving = first;
+    cu_req = req;
+    cu_req_valid = 1;
+    wait_op(first);
+    expect_true(!ready_at_edge[1], "ready high at the first edge out of reset");
+    expect_true(ready_at_edge[2], "ready still low at the second edge out of reset");
+    expect_true(ops[first].accepted && ops[first].issue_time == 2,
+                $sformatf("first request taken at edge %0d, not at edge 2", ops[first].issue_time));
+    issue(plain_req(RZ_OP_LOAD, plain_lines[0], '1), 1, index);
+    wait_op(index);
+    expect_true(ops[index].data[7:0] == req.data[7:0], "load after the first store missed it");
+  endtask
+
+  // Loads stream from the CU while misses come back one per cycle, so the
+  // front end gives cycles with a CU handshake to the fills
+  task automatic test_fill_handshake();
+    int     index;
+    longint hits[4];
+    latency_min = 20;
+    latency_max = 20;
+    for (int i = 0; i < 4; i++) begin
+      hits[i] = plain_lines[i];
+      issue(plain_req(RZ_OP_LOAD, hits[i], '1), 0, index);
+      wait_op(index);
+    end
+    for (int w = 0; w < NumWaves; w++) begin
+      automatic int wave = w;
+      fork
+        begin
+          int op;
+          for (int n = 0; n < 30; n++) begin
+            if (wave < 4) issue(plain_req(RZ_OP_LOAD, make_line(20 + (n % 40), 30 + wave), random_mask()), wave, op);
+            else issue(plain_req(RZ_OP_LOAD, hits[n % 4], random_mask()), wave, op);
+          end
+          wait_wave_idle(wave);
+        end
+      join_none
+    end
+    wait fork;
+    $display("INFO fill_handshake: %0d cycles with a fill in the front end and a CU handshake", fill_handshakes);
+    expect_true(fill_handshakes >= 10, "fills rarely met a CU handshake");
+  endtask
+
   task automatic test_random(int seed);
     credit_stall_pct = 30;
     bank_stall_pct = 20;
@@ -1659,6 +1828,9 @@ module tb_l1;
           "system_acquire":   test_system_acquire();
           "acquire_fence":    test_acquire_fence();
           "random":           test_random(seed);
+          "credit_send_cycle": test_credit_send_cycle();
+          "reset_first":      test_reset_first();
+          "fill_handshake":   test_fill_handshake();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -1678,6 +1850,27 @@ module tb_l1;
     while (cycle - start < 3000 && any_command_out()) @(posedge clk);
     if (any_command_out()) fail("drain command never answered");
     foreach (atomic_results[i]) if (!atomic_results[i].used) fail("atomic performed but never answered");
+    if (output_in_reset) fail("a valid or ready output was high in reset");
+
+    // Every credit is home once a flush has emptied the WCB and the model
+    // has returned all of them
+    start = cycle;
+    while (cycle - start < 4000 && flush_out) @(posedge clk);
+    flush_out = 1;
+    flush_time = cycle;
+    force_flush = 1;
+    while (cycle - start < 4000 && flush_out) @(posedge clk);
+    if (flush_out) fail("final flush never finished");
+    while (cycle - start < 5000 && any_return_due()) @(posedge clk);
+    wait_cycles(4);
+    for (int b = 0; b < NumBanks; b++) begin
+      expect_true(32'(dut.u_issue.normal_count_q[b]) == NormalDepth && !dut.u_issue.return_normal_q[b],
+                  $sformatf("bank %0d holds %0d normal credits at the end, not %0d", b,
+                            dut.u_issue.normal_count_q[b], NormalDepth));
+      expect_true(32'(dut.u_issue.reserved_count_q[b]) == ReservedDepth && !dut.u_issue.return_reserved_q[b],
+                  $sformatf("bank %0d holds %0d reserved credits at the end, not %0d", b,
+                            dut.u_issue.reserved_count_q[b], ReservedDepth));
+    end
     if (checks == 0) fail("test checked nothing");
     if (errors == 0) $display("PASS %s seed %0d (%0d checks, %0d requests, %0d cycles)", test_name, seed, checks,
                               ops.size(), cycle);
@@ -1687,6 +1880,14 @@ module tb_l1;
 
   function automatic bit any_outstanding();
     foreach (outstanding[w]) if (outstanding[w] != 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit any_return_due();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (normal_buffer[b].size() != 0 || reserved_buffer[b].size() != 0) return 1;
+      if (normal_return[b].size() != 0 || reserved_return[b].size() != 0) return 1;
+    end
     return 0;
   endfunction
 

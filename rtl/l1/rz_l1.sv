@@ -50,6 +50,30 @@ module rz_l1
 
   import rz_l1_pkg::*;
 
+  // Input registers
+  // Responses and the configuration enter flops before any use, and so do
+  // the credit returns in the issue unit.
+  logic        rsp_valid_q;
+  xrsp_t       rsp_q;
+  logic [4:0]  cfg_high_water_q;
+  logic [15:0] cfg_age_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q      <= 1'b0;
+      cfg_high_water_q <= '0;
+      cfg_age_limit_q  <= '0;
+    end else begin
+      rsp_valid_q      <= xrsp_valid_i;
+      cfg_high_water_q <= cfg_wcb_high_water_i;
+      cfg_age_limit_q  <= cfg_wcb_age_limit_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_q <= xrsp_i;
+  end
+
   // Responses from the network
   logic                rsp_data_kind;
   logic                rsp_held;
@@ -61,14 +85,14 @@ module rz_l1
   logic [WcbIdxW-1:0]  rsp_wcb_idx;
   logic [BankW-1:0]    rsp_bank;
 
-  assign rsp_atomic = (xrsp_i.kind == RZ_XRSP_ATOMIC);
-  assign rsp_data_kind = xrsp_valid_i && ((xrsp_i.kind == RZ_XRSP_READ) || rsp_atomic);
-  assign rsp_write_ack = xrsp_valid_i && (xrsp_i.kind == RZ_XRSP_WRITE_ACK);
-  assign rsp_fence = xrsp_valid_i && (xrsp_i.kind == RZ_XRSP_FENCE);
-  assign rsp_command = xrsp_valid_i && (xrsp_i.kind == RZ_XRSP_DRAIN_CMD);
-  assign rsp_miss_idx = xrsp_i.id[MissIdxW-1:0];
-  assign rsp_wcb_idx = xrsp_i.id[WcbIdxW-1:0];
-  assign rsp_bank = (NumBanks > 1) ? BankW'(xrsp_i.bank) : '0;
+  assign rsp_atomic = (rsp_q.kind == RZ_XRSP_ATOMIC);
+  assign rsp_data_kind = rsp_valid_q && ((rsp_q.kind == RZ_XRSP_READ) || rsp_atomic);
+  assign rsp_write_ack = rsp_valid_q && (rsp_q.kind == RZ_XRSP_WRITE_ACK);
+  assign rsp_fence = rsp_valid_q && (rsp_q.kind == RZ_XRSP_FENCE);
+  assign rsp_command = rsp_valid_q && (rsp_q.kind == RZ_XRSP_DRAIN_CMD);
+  assign rsp_miss_idx = rsp_q.id[MissIdxW-1:0];
+  assign rsp_wcb_idx = rsp_q.id[WcbIdxW-1:0];
+  assign rsp_bank = (NumBanks > 1) ? BankW'(rsp_q.bank) : '0;
 
   // Stage 1
   logic             s1_valid;
@@ -95,8 +119,9 @@ module rz_l1
   logic [WayW-1:0]        victim_way;
   logic [LineW-1:0]       data_rdata;
   logic                   tag_read;
+  logic [SetW-1:0]        tag_read_set;
   logic                   tag_write;
-  logic [SetW-1:0]        tag_set;
+  logic [SetW-1:0]        tag_write_set;
   logic [L1TagW-1:0]      tag_wdata;
   logic                   data_req;
   logic                   data_write;
@@ -118,6 +143,7 @@ module rz_l1
   logic                   wcb_side_normal_hit;
   logic                   wcb_pick_valid;
   logic [WcbIdxW-1:0]     wcb_pick_idx;
+  line_t                  wcb_pick_line;
   logic                   wcb_snap_any;
   logic                   store_wait;
   wcb_state_e             wcb_state      [WcbEntries];
@@ -141,6 +167,9 @@ module rz_l1
   logic [MissIdxW-1:0]    replay_idx;
   logic                   miss_pick_valid;
   logic [MissIdxW-1:0]    miss_pick_idx;
+  miss_kind_e             miss_pick_kind;
+  logic                   miss_pick_banks;
+  line_t                  miss_pick_line;
   logic                   miss_done_valid;
   logic [MissIdxW-1:0]    miss_done_idx;
   logic                   miss_drain_request;
@@ -212,9 +241,9 @@ module rz_l1
       .rsp_data_i       (rsp_data_kind && !rsp_held),
       .rsp_atomic_i     (rsp_atomic),
       .rsp_miss_idx_i   (rsp_miss_idx),
-      .rsp_err_i        (xrsp_i.err),
-      .rsp_inval_i      (xrsp_i.inval),
-      .rsp_line_i       (xrsp_i.data),
+      .rsp_err_i        (rsp_q.err),
+      .rsp_inval_i      (rsp_q.inval),
+      .rsp_line_i       (rsp_q.data),
       .fill_valid_i     (fill_valid),
       .fill_head_i      (fill_head),
       .fill_push_o      (fill_push),
@@ -234,8 +263,9 @@ module rz_l1
       .retire_idx_o     (retire_idx),
       .victim_way_i     (victim_way),
       .tag_read_o       (tag_read),
+      .tag_read_set_o   (tag_read_set),
       .tag_write_o      (tag_write),
-      .tag_set_o        (tag_set),
+      .tag_write_set_o  (tag_write_set),
       .tag_wdata_o      (tag_wdata),
       .s1_valid_o       (s1_valid),
       .s1_o             (s1),
@@ -246,39 +276,40 @@ module rz_l1
   assign s1_load_hit = s1_valid && (s1.op == OP_LOAD) && array_hit;
 
   rz_l1_array u_array (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .tag_read_i   (tag_read),
-      .tag_write_i  (tag_write),
-      .tag_set_i    (tag_set),
-      .tag_way_i    (victim_way),
-      .tag_wdata_i  (tag_wdata),
-      .lookup_i     (s1_lookup),
-      .lookup_set_i (s1_set),
-      .lookup_tag_i (s1_line[LineAddrW-1:SetW]),
-      .lookup_hit_o (array_hit),
-      .lookup_way_o (array_hit_way),
-      .hold_i       (s1_valid && (s1.op == OP_INSTALL)),
-      .hold_set_i   (s1_set),
-      .hold_way_i   (s1.way),
-      .victim_way_o (victim_way),
-      .data_req_i   (data_req),
-      .data_write_i (data_write),
-      .data_set_i   (data_set),
-      .data_way_i   (data_way),
-      .data_wdata_i (data_wdata),
-      .data_rdata_o (data_rdata),
-      .evict_i      (tag_write),
-      .drop_i       ((s1_atomic || s1_atomic_done) && array_hit),
-      .drop_set_i   (s1_set),
-      .drop_way_i   (array_hit_way),
-      .install_i    (install),
-      .install_set_i(s1_set),
-      .install_way_i(s1.way),
-      .touch_i      (s1_load_hit || install),
-      .touch_set_i  (s1_set),
-      .touch_way_i  (s1_load_hit ? array_hit_way : s1.way),
-      .flash_i      (flash_now)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tag_read_i     (tag_read),
+      .tag_read_set_i (tag_read_set),
+      .tag_write_i    (tag_write),
+      .tag_write_set_i(tag_write_set),
+      .tag_way_i      (victim_way),
+      .tag_wdata_i    (tag_wdata),
+      .lookup_i       (s1_lookup),
+      .lookup_set_i   (s1_set),
+      .lookup_tag_i   (s1_line[LineAddrW-1:SetW]),
+      .lookup_hit_o   (array_hit),
+      .lookup_way_o   (array_hit_way),
+      .hold_i         (s1_valid && (s1.op == OP_INSTALL)),
+      .hold_set_i     (s1_set),
+      .hold_way_i     (s1.way),
+      .victim_way_o   (victim_way),
+      .data_req_i     (data_req),
+      .data_write_i   (data_write),
+      .data_set_i     (data_set),
+      .data_way_i     (data_way),
+      .data_wdata_i   (data_wdata),
+      .data_rdata_o   (data_rdata),
+      .evict_i        (tag_write),
+      .drop_i         ((s1_atomic || s1_atomic_done) && array_hit),
+      .drop_set_i     (s1_set),
+      .drop_way_i     (array_hit_way),
+      .install_i      (install),
+      .install_set_i  (s1_set),
+      .install_way_i  (s1.way),
+      .touch_i        (s1_load_hit || install),
+      .touch_set_i    (s1_set),
+      .touch_way_i    (s1_load_hit ? array_hit_way : s1.way),
+      .flash_i        (flash_now)
   );
 
   // Response path
@@ -316,14 +347,15 @@ module rz_l1
       .s1_valid_i             (s1_valid),
       .s1_i                   (s1),
       .array_hit_i            (array_hit),
-      .miss_entry_i           (miss_entry),
       .miss_joinable_i        (miss_joinable),
       .waiter_free_i          (waiter_free),
       .miss_alloc_idx_i       (miss_alloc_idx),
       .miss_slot_free_i       (miss_slot_free),
       .miss_pick_valid_i      (miss_pick_valid),
       .miss_pick_idx_i        (miss_pick_idx),
-      .miss_bank_fence_i      (miss_bank_fence),
+      .miss_pick_kind_i       (miss_pick_kind),
+      .miss_pick_banks_i      (miss_pick_banks),
+      .miss_pick_line_i       (miss_pick_line),
       .miss_side_normal_hit_i (miss_side_normal_hit),
       .alloc_o                (alloc),
       .alloc_entry_o          (alloc_entry),
@@ -345,7 +377,7 @@ module rz_l1
       .wcb_side_normal_hit_i  (wcb_side_normal_hit),
       .wcb_pick_valid_i       (wcb_pick_valid),
       .wcb_pick_idx_i         (wcb_pick_idx),
-      .wcb_line_i             (wcb_line),
+      .wcb_pick_line_i        (wcb_pick_line),
       .wcb_snap_i             (wcb_snap),
       .side_line_o            (side_line),
       .wcb_close_o            (wcb_close),
@@ -384,11 +416,12 @@ module rz_l1
       .side_reserved_hit_o(wcb_side_reserved_hit),
       .side_reserved_idx_o(wcb_side_reserved_idx),
       .side_normal_hit_o  (wcb_side_normal_hit),
-      .cfg_high_water_i   (cfg_wcb_high_water_i),
-      .cfg_age_limit_i    (cfg_wcb_age_limit_i),
+      .cfg_high_water_i   (cfg_high_water_q),
+      .cfg_age_limit_i    (cfg_age_limit_q),
       .store_wait_i       (store_wait),
       .pick_valid_o       (wcb_pick_valid),
       .pick_idx_o         (wcb_pick_idx),
+      .pick_line_o        (wcb_pick_line),
       .close_i            (wcb_close),
       .close_idx_i        (wcb_close_idx),
       .close_reserved_i   (wcb_close_reserved),
@@ -441,6 +474,9 @@ module rz_l1
       .replay_take_i     (replay_take),
       .pick_valid_o      (miss_pick_valid),
       .pick_idx_o        (miss_pick_idx),
+      .pick_kind_o       (miss_pick_kind),
+      .pick_banks_o      (miss_pick_banks),
+      .pick_line_o       (miss_pick_line),
       .pick_take_i       (pick_take),
       .pick_done_i       (pick_done),
       .hazard_set_i      (miss_hazard_set),
@@ -452,12 +488,12 @@ module rz_l1
       .sent_idx_i        (miss_send_idx),
       .fill_i            (rsp_data_kind),
       .fill_idx_i        (rsp_miss_idx),
-      .fill_word_i       (xrsp_i.data[WordW-1:0]),
-      .fill_err_i        (xrsp_i.err),
+      .fill_word_i       (rsp_q.data[WordW-1:0]),
+      .fill_err_i        (rsp_q.err),
       .fence_rsp_i       (rsp_fence),
       .fence_idx_i       (rsp_miss_idx),
       .fence_bank_i      (rsp_bank),
-      .fence_err_i       (xrsp_i.err),
+      .fence_err_i       (rsp_q.err),
       .retire_i          (retire),
       .retire_idx_i      (retire_idx),
       .fill_done_i       (fill_done),
@@ -484,15 +520,15 @@ module rz_l1
 
   assign fill_push_rec.atomic = rsp_atomic;
   assign fill_push_rec.miss_idx = rsp_miss_idx;
-  assign fill_push_rec.err = xrsp_i.err;
-  assign fill_push_rec.inval = xrsp_i.inval;
+  assign fill_push_rec.err = rsp_q.err;
+  assign fill_push_rec.inval = rsp_q.inval;
 
   rz_l1_fill u_fill (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (fill_push),
       .push_rec_i (fill_push_rec),
-      .push_data_i(xrsp_i.data),
+      .push_data_i(rsp_q.data),
       .valid_o    (fill_valid),
       .head_o     (fill_head),
       .pop_i      (fill_pop),
@@ -528,8 +564,10 @@ module rz_l1
   end
 
   rz_l1_issue #(
-      .NumBanks(NumBanks),
-      .xreq_t  (xreq_t)
+      .NumBanks     (NumBanks),
+      .XbarDepth    (Cfg.xbar_depth),
+      .ReservedDepth(XreqReservedDepth),
+      .xreq_t       (xreq_t)
   ) u_issue (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -592,8 +630,8 @@ module rz_l1
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> (miss_free_count != '0));
   response_id_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xrsp_valid_i && (xrsp_i.kind != RZ_XRSP_DRAIN_CMD) |->
-      (xrsp_i.kind == RZ_XRSP_WRITE_ACK) ? (32'(xrsp_i.id) < WcbEntries) : (32'(xrsp_i.id) < MissEntries));
+      rsp_valid_q && (rsp_q.kind != RZ_XRSP_DRAIN_CMD) |->
+      (rsp_q.kind == RZ_XRSP_WRITE_ACK) ? (32'(rsp_q.id) < WcbEntries) : (32'(rsp_q.id) < MissEntries));
   install_entry_filled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid && (s1.op == OP_INSTALL) |-> !miss_out[s1.miss]);

@@ -6,10 +6,11 @@ module rz_l1_array
     input  logic              clk_i,
     input  logic              rst_ni,
 
-    // Tag port
+    // Tag ports, never both in one cycle
     input  logic              tag_read_i,
+    input  logic [SetW-1:0]   tag_read_set_i,
     input  logic              tag_write_i,
-    input  logic [SetW-1:0]   tag_set_i,
+    input  logic [SetW-1:0]   tag_write_set_i,
     input  logic [WayW-1:0]   tag_way_i,
     input  logic [L1TagW-1:0] tag_wdata_i,
 
@@ -20,7 +21,7 @@ module rz_l1_array
     output logic              lookup_hit_o,
     output logic [WayW-1:0]   lookup_way_o,
 
-    // Victim for tag_set_i, never the way named by the hold inputs
+    // Victim for tag_write_set_i, never the way named by the hold inputs
     input  logic              hold_i,
     input  logic [SetW-1:0]   hold_set_i,
     input  logic [WayW-1:0]   hold_way_i,
@@ -53,20 +54,23 @@ module rz_l1_array
   logic [L1TagW-1:0] tag_rdata[L1Ways];
 
   // Tag RAMs, one per way
+  // The write has its own address, which comes from fill work only, so the
+  // CU request that picks the read address never reaches a tag write.
   for (genvar way = 0; way < L1Ways; way++) begin : g_tag
     logic way_write;
 
     assign way_write = tag_write_i && (tag_way_i == WayW'(way));
 
-    rz_ram_sp #(
+    rz_ram_1r1w #(
         .Depth(L1Sets),
         .Width(L1TagW)
     ) u_tag_ram (
         .clk_i  (clk_i),
-        .req_i  (tag_read_i || way_write),
         .we_i   (way_write),
-        .addr_i (tag_set_i),
+        .waddr_i(tag_write_set_i),
         .wdata_i(tag_wdata_i),
+        .re_i   (tag_read_i),
+        .raddr_i(tag_read_set_i),
         .rdata_o(tag_rdata[way])
     );
   end
@@ -109,18 +113,18 @@ module rz_l1_array
   logic [L1Ways-2:0] unused_plru;
   logic [WayW-1:0]   unused_victim;
 
-  assign hold_here = hold_i && (hold_set_i == tag_set_i);
+  assign hold_here = hold_i && (hold_set_i == tag_write_set_i);
 
   rz_plru_tree #(
       .Ways(L1Ways)
   ) u_victim_touch (
-      .state_i    (plru_q[tag_set_i]),
+      .state_i    (plru_q[tag_write_set_i]),
       .touch_way_i(hold_way_i),
       .state_o    (held_plru),
       .victim_o   (unused_victim)
   );
 
-  assign victim_plru = hold_here ? held_plru : plru_q[tag_set_i];
+  assign victim_plru = hold_here ? held_plru : plru_q[tag_write_set_i];
 
   rz_plru_tree #(
       .Ways(L1Ways)
@@ -132,7 +136,7 @@ module rz_l1_array
   );
 
   always_comb begin
-    victim_valid = valid_q[tag_set_i];
+    victim_valid = valid_q[tag_write_set_i];
     if (hold_here) victim_valid[hold_way_i] = 1'b1;
     victim_way_o = plru_victim;
     for (int way = L1Ways - 1; way >= 0; way--) begin
@@ -164,7 +168,7 @@ module rz_l1_array
       if (flash_i) begin
         for (int unsigned set = 0; set < L1Sets; set++) valid_q[set] <= '0;
       end else begin
-        if (evict_i) valid_q[tag_set_i][tag_way_i] <= 1'b0;
+        if (evict_i) valid_q[tag_write_set_i][tag_way_i] <= 1'b0;
         if (drop_i) valid_q[drop_set_i][drop_way_i] <= 1'b0;
         if (install_i) valid_q[install_set_i][install_way_i] <= 1'b1;
       end
@@ -181,7 +185,7 @@ module rz_l1_array
   assert property (@(posedge clk_i) disable iff (!rst_ni) evict_i |-> tag_write_i);
   install_not_evicted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      install_i && evict_i |-> (install_set_i != tag_set_i) || (install_way_i != tag_way_i));
+      install_i && evict_i |-> (install_set_i != tag_write_set_i) || (install_way_i != tag_way_i));
   install_not_dropped_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(install_i && drop_i));
 `endif

@@ -1,4 +1,4 @@
-// L1 pipeline front end: stage 0 and the stage-1 registers
+// L1 pipeline front end: the CU request buffer, stage 0 and the stage-1 registers
 // Each cycle we pick one operation for the pipeline: a waiter replay of the
 // fill being installed, a read or atomic response, a finished miss entry,
 // or the CU request. The pick reads the tags for stage 1. A store holds the
@@ -18,7 +18,7 @@ module rz_l1_front
     input  cu_req_t                cu_req_i,
     output logic                   store_wait_o,
 
-    // Read and atomic responses from the network
+    // Registered read and atomic responses
     input  logic                   rsp_data_i,
     input  logic                   rsp_atomic_i,
     input  logic [MissIdxW-1:0]    rsp_miss_idx_i,
@@ -47,11 +47,12 @@ module rz_l1_front
     output logic                   retire_o,
     output logic [MissIdxW-1:0]    retire_idx_o,
 
-    // Tag port
+    // Tag ports
     input  logic [WayW-1:0]        victim_way_i,
     output logic                   tag_read_o,
+    output logic [SetW-1:0]        tag_read_set_o,
     output logic                   tag_write_o,
-    output logic [SetW-1:0]        tag_set_o,
+    output logic [SetW-1:0]        tag_write_set_o,
     output logic [L1TagW-1:0]      tag_wdata_o,
 
     // Stage 1
@@ -60,7 +61,6 @@ module rz_l1_front
     output logic [LineW-1:0]       s1_data_o
 );
 
-  logic   running_q;
   logic   s1_valid_q;
   stage_t s1_q;
   logic   store_wait_q;
@@ -72,20 +72,61 @@ module rz_l1_front
   logic [WayW-1:0]     current_way_q;
   logic                current_err_q;
 
+  // CU request buffer
+  // The ready is a flop. While it is high we take the offered request,
+  // straight into stage 0 when the buffer is empty and the CU slot is
+  // free, and into the two-entry buffer otherwise. The ready falls for the
+  // next cycle when the buffer could then be full, counting a request in
+  // every cycle the ready is high, so it never depends on the valid.
+  logic [1:0] held_count_q;
+  cu_req_t    held_q      [2];
+  logic       ready_q;
+  logic       cu_take;
+  logic       cu_valid;
+  cu_req_t    cu_head;
+  logic       cu_fire;
+  logic       held_pop;
+  logic       held_push;
+  logic [1:0] held_bound;
+
+  assign cu_take = cu_req_valid_i && ready_q;
+  assign cu_valid = (held_count_q != '0) || cu_take;
+  assign cu_head = (held_count_q != '0) ? held_q[0] : cu_req_i;
+  assign held_pop = cu_fire && (held_count_q != '0);
+  assign held_push = cu_take && !(cu_fire && (held_count_q == '0));
+  assign held_bound = held_count_q + 2'(ready_q) - 2'(held_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q      <= 1'b0;
+      held_count_q <= '0;
+    end else begin
+      ready_q      <= (held_bound < 2'd2);
+      held_count_q <= held_count_q + 2'(held_push) - 2'(held_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (held_pop) held_q[0] <= held_q[1];
+    if (held_push) held_q[1'(held_count_q-2'(held_pop))] <= cu_req_i;
+  end
+
+  assign cu_req_ready_o = ready_q;
+
   // Slot pick
-  // Fill work goes first, then finished entries, then the CU. The CU slot
-  // depends on flops only, to keep the network response off the path to
-  // cu_req_ready_o. A response that meets a CU request goes to the fill
-  // buffer, and otherwise it takes the free slot at once.
+  // Fill work goes first, then finished entries, then the CU. Every choice
+  // but the CU's own depends on flops only. A registered response takes a
+  // free slot at once and waits in the fill buffer otherwise.
   logic      s1_is_store;
   logic      engine_replay;
   logic      engine_finish;
+  logic      front_free;
+  logic      item_waiting;
   logic      bypass_item;
   logic      select_replay;
   logic      select_item;
   logic      select_done;
   logic      cu_slot;
-  logic      cu_fire;
   fill_rec_t item;
   line_t     item_line;
   logic      item_install;
@@ -93,11 +134,13 @@ module rz_l1_front
   assign s1_is_store = s1_valid_q && (s1_q.op == OP_STORE);
   assign engine_replay = current_valid_q && replay_found_i;
   assign engine_finish = current_valid_q && !replay_found_i;
+  assign front_free = !s1_is_store && !engine_replay;
+  assign item_waiting = fill_valid_i || rsp_data_i;
   assign select_replay = !s1_is_store && engine_replay;
-  assign select_done = !s1_is_store && !engine_replay && !fill_valid_i && done_valid_i;
-  assign cu_slot = !s1_is_store && !engine_replay && !fill_valid_i && !done_valid_i;
-  assign bypass_item = cu_slot && !cu_fire && rsp_data_i;
-  assign select_item = (!s1_is_store && !engine_replay && fill_valid_i) || bypass_item;
+  assign select_item = front_free && item_waiting;
+  assign select_done = front_free && !item_waiting && done_valid_i;
+  assign cu_slot = front_free && !item_waiting && !done_valid_i;
+  assign bypass_item = select_item && !fill_valid_i;
 
   always_comb begin
     if (fill_valid_i) begin
@@ -123,30 +166,24 @@ module rz_l1_front
   assign miss_room = (miss_free_count_i > MissCountW'(s1_may_alloc));
 
   always_comb begin
-    unique case (cu_req_i.op)
+    unique case (cu_head.op)
       RZ_OP_STORE: cu_room = wcb_free_i;
-      RZ_OP_FENCE: cu_room = (cu_req_i.order == RZ_ORD_RELAXED) || miss_room;
+      RZ_OP_FENCE: cu_room = (cu_head.order == RZ_ORD_RELAXED) || miss_room;
       default:     cu_room = miss_room;
     endcase
   end
 
-  assign cu_req_ready_o = running_q && cu_slot && cu_room;
-  assign cu_fire = cu_req_valid_i && cu_req_ready_o;
+  assign cu_fire = cu_valid && cu_slot && cu_room;
 
-  // Tag port
+  // Tag ports
   // An atomic response looks its line up again, because a fill fetched
   // before the atomic was performed may have been installed meanwhile.
-  // The set does not wait for the slot pick, because it drives the address
-  // and victim logic of all four tag RAMs. We take the item's set when a fill
-  // waits or the CU could not fire, which matches the pick in every cycle
-  // that uses the port.
-  logic cu_asks;
-
-  assign cu_asks = cu_req_valid_i && running_q && cu_room;
-  assign tag_read_o = (cu_fire && (cu_req_i.op != RZ_OP_FENCE)) || (select_item && item.atomic);
+  // Only fill work writes the tags, so the write set, the victim and the
+  // write enable never see the CU request.
+  assign tag_read_o = (cu_fire && (cu_head.op != RZ_OP_FENCE)) || (select_item && item.atomic);
+  assign tag_read_set_o = item_waiting ? item_line[SetW-1:0] : cu_head.addr[OffsetW+:SetW];
   assign tag_write_o = item_install && !item.err;
-  assign tag_set_o = (fill_valid_i || !cu_asks) ? item_line[SetW-1:0] :
-      cu_req_i.addr[OffsetW+:SetW];
+  assign tag_write_set_o = item_line[SetW-1:0];
   assign tag_wdata_o = item_line[LineAddrW-1:SetW];
 
   // Fill buffer and miss table events
@@ -161,7 +198,6 @@ module rz_l1_front
   // Stage-1 registers and the fill engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q       <= 1'b0;
       store_wait_q    <= 1'b0;
       s1_valid_q      <= 1'b0;
       s1_q            <= '0;
@@ -171,31 +207,14 @@ module rz_l1_front
       current_way_q   <= '0;
       current_err_q   <= 1'b0;
     end else begin
-      running_q <= 1'b1;
-      store_wait_q <= cu_req_valid_i && (cu_req_i.op == RZ_OP_STORE) && !wcb_free_i;
+      store_wait_q <= cu_valid && (cu_head.op == RZ_OP_STORE) && !wcb_free_i;
       s1_valid_q <= cu_fire || select_replay || select_item || select_done;
       s1_q.err <= 1'b0;
       s1_q.flash <= 1'b0;
       s1_q.from_fill <= 1'b0;
       s1_q.word <= 1'b0;
 
-      if (cu_fire) begin
-        unique case (cu_req_i.op)
-          RZ_OP_LOAD:   s1_q.op <= OP_LOAD;
-          RZ_OP_STORE:  s1_q.op <= OP_STORE;
-          RZ_OP_ATOMIC: s1_q.op <= OP_ATOMIC;
-          default:      s1_q.op <= OP_FENCE;
-        endcase
-        s1_q.addr    <= cu_req_i.addr;
-        s1_q.mask    <= cu_req_i.mask;
-        s1_q.amo     <= cu_req_i.amo;
-        s1_q.size64  <= cu_req_i.size64;
-        s1_q.operand <= cu_req_i.operand;
-        s1_q.compare <= cu_req_i.compare;
-        s1_q.order   <= cu_req_i.order;
-        s1_q.scope   <= cu_req_i.scope;
-        s1_q.tag     <= cu_req_i.tag;
-      end else if (select_replay) begin
+      if (select_replay) begin
         s1_q.op   <= OP_REPLAY;
         s1_q.addr <= AddrW'({current_set_q, OffsetW'(0)});
         s1_q.way  <= current_way_q;
@@ -217,6 +236,22 @@ module rz_l1_front
         s1_q.tag   <= miss_entry_i[done_idx_i].tag;
         s1_q.err   <= miss_err_i[done_idx_i];
         s1_q.flash <= has_acquire(miss_entry_i[done_idx_i].order);
+      end else if (cu_valid) begin
+        unique case (cu_head.op)
+          RZ_OP_LOAD:   s1_q.op <= OP_LOAD;
+          RZ_OP_STORE:  s1_q.op <= OP_STORE;
+          RZ_OP_ATOMIC: s1_q.op <= OP_ATOMIC;
+          default:      s1_q.op <= OP_FENCE;
+        endcase
+        s1_q.addr    <= cu_head.addr;
+        s1_q.mask    <= cu_head.mask;
+        s1_q.amo     <= cu_head.amo;
+        s1_q.size64  <= cu_head.size64;
+        s1_q.operand <= cu_head.operand;
+        s1_q.compare <= cu_head.compare;
+        s1_q.order   <= cu_head.order;
+        s1_q.scope   <= cu_head.scope;
+        s1_q.tag     <= cu_head.tag;
       end
 
       if (item_install) begin
@@ -235,10 +270,10 @@ module rz_l1_front
   logic [LineW-1:0] s1_data_q;
 
   always_ff @(posedge clk_i) begin
-    if (cu_fire) s1_data_q <= cu_req_i.data;
-    else if (select_item) s1_data_q <= rsp_line_i;
+    if (select_item) s1_data_q <= rsp_line_i;
     else if (select_done) s1_data_q <= (miss_entry_i[done_idx_i].kind == MISS_ATOMIC) ?
         LineW'(miss_entry_i[done_idx_i].operand) : '0;
+    else if (cu_valid) s1_data_q <= cu_head.data;
   end
 
   assign s1_valid_o = s1_valid_q;
@@ -253,12 +288,19 @@ module rz_l1_front
   cu_request_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cu_req_valid_i && !cu_req_ready_o |=> cu_req_valid_i);
+  held_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_push |-> (held_count_q < 2'd2) || held_pop);
+  held_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_count_q <= 2'd2);
+  held_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cu_take && (held_count_q != '0) |-> held_push);
   tag_set_cu_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cu_fire |-> tag_set_o == cu_req_i.addr[OffsetW+:SetW]);
+      cu_fire && (cu_head.op != RZ_OP_FENCE) |-> tag_read_set_o == cu_head.addr[OffsetW+:SetW]);
   tag_set_item_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      select_item |-> tag_set_o == item_line[SetW-1:0]);
+      select_item && item.atomic |-> tag_read_set_o == item_line[SetW-1:0]);
   ready_low_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !cu_req_ready_o);
 `endif

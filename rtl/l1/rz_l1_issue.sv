@@ -1,15 +1,18 @@
-// L1 request issue: per-bank queues and the network send
+// L1 request issue: per-bank queues, credit counters and the network send
 // Every bank has a normal queue, kept in order, and a drain queue for
 // snapshot lines that may take the reserved lane. Each cycle one bank with a
-// credit for its head is picked round-robin, so a bank without credits never
-// holds up the others. A drain line takes the normal lane only when nothing
-// but drain traffic is outstanding on the normal lane to its bank. The
-// picked flit leaves from a register in the next cycle.
+// credit for its head is picked round-robin into the pick register, which
+// takes the credit, and the flit is read from the WCB or the miss table into
+// the output register in the next cycle. A drain line takes the normal lane
+// only when nothing but drain traffic is outstanding on the normal lane to
+// its bank.
 module rz_l1_issue
   import rz_pkg::*;
   import rz_l1_pkg::*;
 #(
     parameter int unsigned NumBanks = 8,
+    parameter int unsigned XbarDepth = 1,
+    parameter int unsigned ReservedDepth = 2,
     parameter type xreq_t = rz_xreq_t,
     localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
 ) (
@@ -56,6 +59,8 @@ module rz_l1_issue
 
   localparam int unsigned NormalRestCountW = $clog2(NormalQueueDepth);
   localparam int unsigned DrainRestCountW = $clog2(DrainQueueDepth);
+  localparam int unsigned NormalCountW = $clog2(XbarDepth + 1);
+  localparam int unsigned ReservedCountW = $clog2(ReservedDepth + 1);
 
   issue_desc_t           normal_head   [NumBanks];
   logic [NumBanks-1:0]   normal_valid;
@@ -153,33 +158,51 @@ module rz_l1_issue
   end
 
   // Credits
-  // The picked flit has not reached the crossbar's credit
-  // counter yet, so its lane is treated as spent for this cycle. The credit
-  // bit shows the count before that flit, and it may be the last credit.
-  logic                out_valid_q;
-  logic [BankW-1:0]    out_bank_q;
-  rz_lane_e            out_lane_q;
-  logic                out_done_q;
-  logic                out_write_q;
-  logic                out_fence_q;
-  rz_order_e           out_fence_order_q;
-  logic [WcbIdxW-1:0]  out_wcb_q;
-  logic [MissIdxW-1:0] out_miss_q;
-  logic [NumBanks-1:0] in_flight;
-  logic [NumBanks-1:0] credit_normal;
-  logic [NumBanks-1:0] credit_reserved;
+  // A returned credit is registered first and counts in the next cycle,
+  // straight from its register, while it is added to the counter.
+  logic [NumBanks-1:0]       return_normal_q;
+  logic [NumBanks-1:0]       return_reserved_q;
+  logic [NormalCountW-1:0]   normal_count_q  [NumBanks];
+  logic [ReservedCountW-1:0] reserved_count_q[NumBanks];
+  logic [NumBanks-1:0]       credit_normal;
+  logic [NumBanks-1:0]       credit_reserved;
+  logic [NumBanks-1:0]       take_normal;
+  logic [NumBanks-1:0]       take_reserved;
 
   always_comb begin
-    in_flight = '0;
-    if (out_valid_q) in_flight[out_bank_q] = 1'b1;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      credit_normal[bank] = return_normal_q[bank] || (normal_count_q[bank] != '0);
+      credit_reserved[bank] = return_reserved_q[bank] || (reserved_count_q[bank] != '0);
+    end
   end
 
-  assign credit_normal = xreq_credit_normal_i & ~((out_lane_q == RZ_LANE_NORMAL) ? in_flight : '0);
-  assign credit_reserved = xreq_credit_reserved_i & ~((out_lane_q == RZ_LANE_RESERVED) ? in_flight : '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_normal_q   <= '0;
+      return_reserved_q <= '0;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        normal_count_q[bank]   <= NormalCountW'(XbarDepth);
+        reserved_count_q[bank] <= ReservedCountW'(ReservedDepth);
+      end
+    end else begin
+      return_normal_q   <= xreq_credit_normal_i;
+      return_reserved_q <= xreq_credit_reserved_i;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        normal_count_q[bank] <= normal_count_q[bank] + NormalCountW'(return_normal_q[bank]) -
+            NormalCountW'(take_normal[bank]);
+        reserved_count_q[bank] <= reserved_count_q[bank] + ReservedCountW'(return_reserved_q[bank]) -
+            ReservedCountW'(take_reserved[bank]);
+      end
+    end
+  end
 
   // Per-bank candidates
+  // The fence step of each head is read before the bank pick, so the pick
+  // only selects among eight small values.
   logic [NumBanks-1:0] head_write;
   logic [NumBanks-1:0] head_blocked;
+  logic [NumBanks-1:0] head_fence;
+  rz_order_e           head_fence_order[NumBanks];
   logic [NumBanks-1:0] send_done;
   logic [NumBanks-1:0] send_drain_reserved;
   logic [NumBanks-1:0] send_normal;
@@ -191,6 +214,14 @@ module rz_l1_issue
       head_write[bank] = normal_head[bank].write_valid && !write_done_q[bank];
       head_blocked[bank] = head_write[bank] ? wcb_hazard_i[normal_head[bank].wcb_idx] :
           miss_hazard_i[normal_head[bank].miss_idx];
+      head_fence[bank] = miss_bank_fence_i[normal_head[bank].miss_idx];
+      if (miss_entry_i[normal_head[bank].miss_idx].kind == MISS_FENCE) begin
+        head_fence_order[bank] = miss_entry_i[normal_head[bank].miss_idx].order;
+      end else if (miss_entry_i[normal_head[bank].miss_idx].release_fence) begin
+        head_fence_order[bank] = RZ_ORD_RELEASE;
+      end else begin
+        head_fence_order[bank] = RZ_ORD_ACQUIRE;
+      end
       send_done[bank] = credit_reserved[bank] && done_pending_i[bank];
       send_drain_reserved[bank] = credit_reserved[bank] && !done_pending_i[bank] &&
           drain_valid[bank];
@@ -236,43 +267,54 @@ module rz_l1_issue
   assign win_wcb = (send_drain_reserved[winner] || send_drain_normal[winner]) ?
       drain_head[winner] : normal_head[winner].wcb_idx;
   assign win_miss = normal_head[winner].miss_idx;
-  assign win_fence = miss_bank_fence_i[win_miss];
+  assign win_fence = head_fence[winner];
+  assign win_fence_order = head_fence_order[winner];
 
   always_comb begin
-    if (miss_entry_i[win_miss].kind == MISS_FENCE) win_fence_order = miss_entry_i[win_miss].order;
-    else if (miss_entry_i[win_miss].release_fence) win_fence_order = RZ_ORD_RELEASE;
-    else win_fence_order = RZ_ORD_ACQUIRE;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      take_normal[bank] = bank_grant[bank] && (send_normal[bank] || send_drain_normal[bank]);
+      take_reserved[bank] = bank_grant[bank] && (send_done[bank] || send_drain_reserved[bank]);
+    end
   end
 
   // Pick register
-  // Only the pick is registered. The flit is read from the WCB and the miss
-  // table one cycle later, which keeps the wide data muxes off the arbiter's
-  // path. That read is safe because a picked WCB line is closed and waits
-  // for its ack, and the miss fields read there (kind, address, operands,
+  // The flit is read from the WCB and the miss table one cycle after the
+  // pick. That is safe because a picked WCB line is closed and waits for
+  // its ack, and the miss fields read there (kind, address, operands,
   // order, scope) do not change while the request is on its way. The fence
   // step and its order can change, so they are taken at the pick.
+  logic                pick_valid_q;
+  logic [BankW-1:0]    pick_bank_q;
+  rz_lane_e            pick_lane_q;
+  logic                pick_done_q;
+  logic                pick_write_q;
+  logic                pick_fence_q;
+  rz_order_e           pick_fence_order_q;
+  logic [WcbIdxW-1:0]  pick_wcb_q;
+  logic [MissIdxW-1:0] pick_miss_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q       <= 1'b0;
-      out_bank_q        <= '0;
-      out_lane_q        <= RZ_LANE_NORMAL;
-      out_done_q        <= 1'b0;
-      out_write_q       <= 1'b0;
-      out_fence_q       <= 1'b0;
-      out_fence_order_q <= RZ_ORD_RELAXED;
-      out_wcb_q         <= '0;
-      out_miss_q        <= '0;
+      pick_valid_q       <= 1'b0;
+      pick_bank_q        <= '0;
+      pick_lane_q        <= RZ_LANE_NORMAL;
+      pick_done_q        <= 1'b0;
+      pick_write_q       <= 1'b0;
+      pick_fence_q       <= 1'b0;
+      pick_fence_order_q <= RZ_ORD_RELAXED;
+      pick_wcb_q         <= '0;
+      pick_miss_q        <= '0;
     end else begin
-      out_valid_q <= winner_valid;
+      pick_valid_q <= winner_valid;
       if (winner_valid) begin
-        out_bank_q        <= winner;
-        out_lane_q        <= win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
-        out_done_q        <= send_done[winner];
-        out_write_q       <= win_write;
-        out_fence_q       <= win_fence;
-        out_fence_order_q <= win_fence_order;
-        out_wcb_q         <= win_wcb;
-        out_miss_q        <= win_miss;
+        pick_bank_q        <= winner;
+        pick_lane_q        <= win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+        pick_done_q        <= send_done[winner];
+        pick_write_q       <= win_write;
+        pick_fence_q       <= win_fence;
+        pick_fence_order_q <= win_fence_order;
+        pick_wcb_q         <= win_wcb;
+        pick_miss_q        <= win_miss;
       end
     end
   end
@@ -281,52 +323,77 @@ module rz_l1_issue
   logic [7:0] word_mask;
   xreq_t      flit;
 
-  assign word_mask = miss_entry_i[out_miss_q].size64 ? 8'hff : 8'h0f;
+  assign word_mask = miss_entry_i[pick_miss_q].size64 ? 8'hff : 8'h0f;
 
   always_comb begin
     flit = '0;
-    if (out_done_q) begin
+    if (pick_done_q) begin
       flit.kind = RZ_XREQ_DRAIN_DONE;
-    end else if (out_write_q) begin
+    end else if (pick_write_q) begin
       flit.kind = RZ_XREQ_WRITE;
-      flit.id = TxnIdW'(out_wcb_q);
-      flit.addr = {wcb_line_i[out_wcb_q], OffsetW'(0)};
-      flit.mask = wcb_mask_i[out_wcb_q];
-      flit.data = wcb_data_i[out_wcb_q];
-      flit.drain = wcb_drain_i[out_wcb_q];
-    end else if (out_fence_q) begin
+      flit.id = TxnIdW'(pick_wcb_q);
+      flit.addr = {wcb_line_i[pick_wcb_q], OffsetW'(0)};
+      flit.mask = wcb_mask_i[pick_wcb_q];
+      flit.data = wcb_data_i[pick_wcb_q];
+      flit.drain = wcb_drain_i[pick_wcb_q];
+    end else if (pick_fence_q) begin
       flit.kind = RZ_XREQ_FENCE;
-      flit.id = TxnIdW'(out_miss_q);
-      flit.order = out_fence_order_q;
-      flit.scope = miss_entry_i[out_miss_q].scope;
+      flit.id = TxnIdW'(pick_miss_q);
+      flit.order = pick_fence_order_q;
+      flit.scope = miss_entry_i[pick_miss_q].scope;
     end else begin
-      flit.id = TxnIdW'(out_miss_q);
-      flit.order = miss_entry_i[out_miss_q].order;
-      flit.scope = miss_entry_i[out_miss_q].scope;
-      unique case (miss_entry_i[out_miss_q].kind)
+      flit.id = TxnIdW'(pick_miss_q);
+      flit.order = miss_entry_i[pick_miss_q].order;
+      flit.scope = miss_entry_i[pick_miss_q].scope;
+      unique case (miss_entry_i[pick_miss_q].kind)
         MISS_ATOMIC: begin
           flit.kind = RZ_XREQ_ATOMIC;
-          flit.addr = miss_entry_i[out_miss_q].addr;
-          flit.mask = LineBytes'(word_mask) << miss_entry_i[out_miss_q].addr[OffsetW-1:0];
-          flit.data[WordW-1:0] = miss_entry_i[out_miss_q].operand;
-          flit.data[2*WordW-1:WordW] = miss_entry_i[out_miss_q].compare;
-          flit.amo = miss_entry_i[out_miss_q].amo;
-          flit.size64 = miss_entry_i[out_miss_q].size64;
+          flit.addr = miss_entry_i[pick_miss_q].addr;
+          flit.mask = LineBytes'(word_mask) << miss_entry_i[pick_miss_q].addr[OffsetW-1:0];
+          flit.data[WordW-1:0] = miss_entry_i[pick_miss_q].operand;
+          flit.data[2*WordW-1:WordW] = miss_entry_i[pick_miss_q].compare;
+          flit.amo = miss_entry_i[pick_miss_q].amo;
+          flit.size64 = miss_entry_i[pick_miss_q].size64;
         end
         MISS_FENCE: begin
           flit.kind = RZ_XREQ_FENCE;
         end
         default: begin
           flit.kind = RZ_XREQ_READ;
-          flit.addr = {miss_entry_i[out_miss_q].addr[AddrW-1:OffsetW], OffsetW'(0)};
+          flit.addr = {miss_entry_i[pick_miss_q].addr[AddrW-1:OffsetW], OffsetW'(0)};
           flit.mask = '1;
         end
       endcase
     end
   end
 
+  // Output register
+  logic             out_valid_q;
+  logic [BankW-1:0] out_bank_q;
+  rz_lane_e         out_lane_q;
+  xreq_t            out_flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_bank_q  <= '0;
+      out_lane_q  <= RZ_LANE_NORMAL;
+    end else begin
+      out_valid_q <= pick_valid_q;
+      if (pick_valid_q) begin
+        out_bank_q <= pick_bank_q;
+        out_lane_q <= pick_lane_q;
+      end
+    end
+  end
+
+  // The payload needs no reset, because the crossbar reads it only with the valid
+  always_ff @(posedge clk_i) begin
+    if (pick_valid_q) out_flit_q <= flit;
+  end
+
   assign xreq_valid_o = out_valid_q;
-  assign xreq_o = flit;
+  assign xreq_o = out_flit_q;
   assign xreq_bank_o = out_bank_q;
   assign xreq_lane_o = out_lane_q;
 
@@ -360,16 +427,22 @@ module rz_l1_issue
   end
 
 `ifndef SYNTHESIS
-  pick_not_in_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      winner_valid && out_valid_q |-> (winner != out_bank_q) ||
-      ((win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL) != out_lane_q));
-  credit_normal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xreq_valid_o && (xreq_lane_o == RZ_LANE_NORMAL) |-> xreq_credit_normal_i[xreq_bank_o]);
-  credit_reserved_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xreq_valid_o && (xreq_lane_o == RZ_LANE_RESERVED) |-> xreq_credit_reserved_i[xreq_bank_o]);
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_credit_assert
+    normal_count_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(normal_count_q[bank]) <= XbarDepth);
+    reserved_count_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_count_q[bank]) <= ReservedDepth);
+    normal_return_room_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        return_normal_q[bank] |-> 32'(normal_count_q[bank]) < XbarDepth);
+    reserved_return_room_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        return_reserved_q[bank] |-> 32'(reserved_count_q[bank]) < ReservedDepth);
+    normal_take_credit_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) take_normal[bank] |-> credit_normal[bank]);
+    reserved_take_credit_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) take_reserved[bank] |-> credit_reserved[bank]);
+  end
   reserved_kinds_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       xreq_valid_o && (xreq_lane_o == RZ_LANE_RESERVED) |->

@@ -46,6 +46,9 @@ module rz_l1_miss
     // Waiting entries ready to queue
     output logic                  pick_valid_o,
     output logic [MissIdxW-1:0]   pick_idx_o,
+    output miss_kind_e            pick_kind_o,
+    output logic                  pick_banks_o,
+    output line_t                 pick_line_o,
     input  logic                  pick_take_i,
     input  logic                  pick_done_i,
 
@@ -175,12 +178,67 @@ module rz_l1_miss
   assign alloc_idx_o = first_index(free_vec);
   assign s1_joinable_o = (joinable_vec != '0);
   assign s1_joinable_idx_o = first_index(joinable_vec);
-  assign pick_valid_o = (pick_vec != '0);
-  assign pick_idx_o = first_index(pick_vec);
   assign done_valid_o = (done_vec != '0);
   assign done_idx_o = first_index(done_vec);
   assign drain_request_o = (drain_wait_vec != '0);
   assign side_normal_hit_o = (side_normal_vec != '0);
+
+  // Pick of a waiting entry
+  // The pick is registered, so it is worked out a cycle ahead, once over
+  // every waiting entry and once without the entry in the pick register,
+  // for a cycle in which that entry is taken. An entry stays waiting until
+  // it is taken, so the registered pick only has to look at the sync slots
+  // again.
+  logic                   pick_valid_q;
+  logic [MissIdxW-1:0]    pick_idx_q;
+  miss_kind_e             pick_kind_q;
+  logic                   pick_banks_q;
+  line_t                  pick_line_q;
+  logic                   pick_slot_q;
+  logic [MissEntries-1:0] pick_rest_vec;
+  logic [MissIdxW-1:0]    pick_all_idx;
+  logic [MissIdxW-1:0]    pick_rest_idx;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MissEntries; i++) begin
+      pick_rest_vec[i] = pick_vec[i] && !(pick_valid_q && (pick_idx_q == MissIdxW'(i)));
+    end
+  end
+
+  assign pick_all_idx = first_index(pick_vec);
+  assign pick_rest_idx = first_index(pick_rest_vec);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_idx_q   <= '0;
+      pick_kind_q  <= MISS_READ;
+      pick_banks_q <= 1'b0;
+      pick_line_q  <= '0;
+      pick_slot_q  <= 1'b0;
+    end else if (pick_take_i) begin
+      pick_valid_q <= (pick_rest_vec != '0);
+      pick_idx_q   <= pick_rest_idx;
+      pick_kind_q  <= entry_q[pick_rest_idx].kind;
+      pick_banks_q <= bank_fence_vec[pick_rest_idx];
+      pick_line_q  <= entry_q[pick_rest_idx].addr[AddrW-1:OffsetW];
+      pick_slot_q  <= entry_q[pick_rest_idx].needs_slot && !slot_held_q[pick_rest_idx];
+    end else begin
+      pick_valid_q <= (pick_vec != '0);
+      pick_idx_q   <= pick_all_idx;
+      pick_kind_q  <= entry_q[pick_all_idx].kind;
+      pick_banks_q <= bank_fence_vec[pick_all_idx];
+      pick_line_q  <= entry_q[pick_all_idx].addr[AddrW-1:OffsetW];
+      pick_slot_q  <= entry_q[pick_all_idx].needs_slot && !slot_held_q[pick_all_idx];
+    end
+  end
+
+  // A pick that needs a sync slot waits while none is free
+  assign pick_valid_o = pick_valid_q && (!pick_slot_q || slot_free_o);
+  assign pick_idx_o = pick_idx_q;
+  assign pick_kind_o = pick_kind_q;
+  assign pick_banks_o = pick_banks_q;
+  assign pick_line_o = pick_line_q;
 
   // Busy banks on the normal lane
   always_comb begin
@@ -197,8 +255,7 @@ module rz_l1_miss
   logic slot_take;
   logic slot_give;
 
-  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) ||
-      (pick_take_i && entry_q[pick_idx_o].needs_slot && !slot_held_q[pick_idx_o]);
+  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) || (pick_take_i && pick_slot_q);
   assign slot_give = retire_i && slot_held_q[retire_idx_i];
 
   // Entries
@@ -366,6 +423,8 @@ module rz_l1_miss
   join_read_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       join_i |-> read_vec[join_idx_i] && !no_install_q[join_idx_i]);
+  pick_waiting_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q |-> (state_q[pick_idx_q] == MISS_WAIT));
   pick_take_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o);
   fill_out_a :

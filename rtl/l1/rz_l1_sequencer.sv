@@ -24,14 +24,15 @@ module rz_l1_sequencer
     input  logic                   array_hit_i,
 
     // Miss table
-    input  miss_entry_t            miss_entry_i          [MissEntries],
     input  logic                   miss_joinable_i,
     input  logic                   waiter_free_i,
     input  logic [MissIdxW-1:0]    miss_alloc_idx_i,
     input  logic                   miss_slot_free_i,
     input  logic                   miss_pick_valid_i,
     input  logic [MissIdxW-1:0]    miss_pick_idx_i,
-    input  logic [MissEntries-1:0] miss_bank_fence_i,
+    input  miss_kind_e             miss_pick_kind_i,
+    input  logic                   miss_pick_banks_i,
+    input  line_t                  miss_pick_line_i,
     input  logic                   miss_side_normal_hit_i,
     output logic                   alloc_o,
     output miss_entry_t            alloc_entry_o,
@@ -55,7 +56,7 @@ module rz_l1_sequencer
     input  logic                   wcb_side_normal_hit_i,
     input  logic                   wcb_pick_valid_i,
     input  logic [WcbIdxW-1:0]     wcb_pick_idx_i,
-    input  line_t                  wcb_line_i            [WcbEntries],
+    input  line_t                  wcb_pick_line_i,
     input  logic [WcbEntries-1:0]  wcb_snap_i,
     output line_t                  side_line_o,
     output logic                   wcb_close_o,
@@ -155,9 +156,6 @@ module rz_l1_sequencer
   assign join_o = s1_join;
 
   // Side queueing
-  miss_kind_e  picked_kind;
-  logic        picked_banks;
-  line_t       picked_line;
   logic        side_miss;
   logic        side_fence_banks;
   logic        side_atomic;
@@ -168,13 +166,10 @@ module rz_l1_sequencer
   logic        side_wcb_wait;
   line_t       side_line;
 
-  assign picked_kind = miss_entry_i[miss_pick_idx_i].kind;
-  assign picked_banks = miss_bank_fence_i[miss_pick_idx_i];
-  assign picked_line = miss_entry_i[miss_pick_idx_i].addr[AddrW-1:OffsetW];
   assign side_miss = !s1_enqueue && miss_pick_valid_i;
-  assign side_fence_banks = side_miss && picked_banks;
-  assign side_atomic = side_miss && (picked_kind != MISS_FENCE) && !picked_banks;
-  assign side_line = miss_pick_valid_i ? picked_line : wcb_line_i[wcb_pick_idx_i];
+  assign side_fence_banks = side_miss && miss_pick_banks_i;
+  assign side_atomic = side_miss && (miss_pick_kind_i != MISS_FENCE) && !miss_pick_banks_i;
+  assign side_line = miss_pick_valid_i ? miss_pick_line_i : wcb_pick_line_i;
   assign side_reserved_live = wcb_side_reserved_hit_i &&
       !(ack_i && (ack_idx_i == wcb_side_reserved_idx_i));
   assign side_normal_live = miss_side_normal_hit_i || wcb_side_normal_hit_i;
@@ -191,7 +186,7 @@ module rz_l1_sequencer
 
   assign side_line_o = side_line;
   assign pick_take_o = side_miss;
-  assign pick_done_o = side_miss && (picked_kind == MISS_FENCE) && !picked_banks;
+  assign pick_done_o = side_miss && (miss_pick_kind_i == MISS_FENCE) && !miss_pick_banks_i;
   assign wcb_close_drain_o = side_wcb && (wcb_snap_i[wcb_pick_idx_i] || side_wcb_reserved);
 
   // Queue pushes, WCB closes and hazards
@@ -259,7 +254,7 @@ module rz_l1_sequencer
 
 `ifndef SYNTHESIS
   waiting_not_read_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_pick_valid_i |-> (picked_kind != MISS_READ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_pick_valid_i |-> (miss_pick_kind_i != MISS_READ));
   write_ahead_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_write_ahead |-> !(wcb_s1_reserved_hit_i && (wcb_s1_reserved_idx_i == wcb_s1_open_idx_i)));

@@ -42,6 +42,7 @@ module rz_l1_wcb
     input  logic                    store_wait_i,
     output logic                    pick_valid_o,
     output logic [WcbIdxW-1:0]      pick_idx_o,
+    output line_t                   pick_line_o,
 
     // Close an open entry into a bank queue
     input  logic                    close_i,
@@ -107,7 +108,6 @@ module rz_l1_wcb
   logic [WcbEntries-1:0] side_open_vec;
   logic [WcbEntries-1:0] side_reserved_vec;
   logic [WcbEntries-1:0] side_normal_vec;
-  logic [WcbEntries-1:0] aged_vec;
 
   always_comb begin
     for (int unsigned i = 0; i < WcbEntries; i++) begin
@@ -119,7 +119,6 @@ module rz_l1_wcb
       side_open_vec[i] = open_vec[i] && (line_q[i] == side_line_i);
       side_reserved_vec[i] = is_reserved(state_q[i]) && (line_q[i] == side_line_i);
       side_normal_vec[i] = is_normal(state_q[i]) && (line_q[i] == side_line_i);
-      aged_vec[i] = open_vec[i] && (cfg_age_limit_i != '0) && (age_q[i] > cfg_age_limit_i);
     end
   end
 
@@ -145,37 +144,92 @@ module rz_l1_wcb
 
   // Drain pick: snapshot lines first, then lines past the age limit, then
   // the oldest open line while the buffer is above the high-water mark
-  logic [WcbIdxW:0]      open_count;
-  logic [WcbEntries-1:0] snap_open_vec;
-  logic [WcbEntries-1:0] oldest_vec;
-  logic                  over_high_water;
-  logic                  full_stall;
-
-  always_comb begin
-    open_count = '0;
-    for (int unsigned i = 0; i < WcbEntries; i++) begin
-      open_count = open_count + (WcbIdxW + 1)'(open_vec[i]);
-      oldest_vec[i] = open_vec[i] && ((open_vec & older_q[i]) == '0);
-    end
-  end
-
   // A high-water mark of 16 or more never trips, so a store that finds every
   // entry open would wait for ever without the age drain. We drain the
   // oldest line for it, but only while nothing else is already on its way
   // to free an entry.
-  assign snap_open_vec = snap_q & open_vec;
-  assign over_high_water = (5'(open_count) > cfg_high_water_i);
-  assign full_stall = store_wait_i && (open_vec == '1);
+  function automatic logic [WcbIdxW:0] drain_choice(logic [WcbEntries-1:0] snapped,
+                                                    logic [WcbEntries-1:0] aged,
+                                                    logic [WcbEntries-1:0] oldest, logic trip);
+    if (snapped != '0) return {1'b1, first_index(snapped)};
+    if (aged != '0) return {1'b1, first_index(aged)};
+    return {trip && (oldest != '0), first_index(oldest)};
+  endfunction
+
+  // The pick is registered, so it is worked out a cycle ahead, once over
+  // every open line and once without the line in the pick register. The
+  // second applies when that line is closed in this cycle, which is known
+  // late, so it only picks between the two at the end.
+  logic [WcbEntries-1:0] aged_q;
+  logic                  pick_valid_q;
+  logic [WcbIdxW-1:0]    pick_idx_q;
+  line_t                 pick_line_q;
+  logic [WcbEntries-1:0] pick_mask;
+  logic [WcbEntries-1:0] open_rest;
+  logic [WcbIdxW:0]      open_count;
+  logic [WcbIdxW:0]      rest_count;
+  logic [WcbEntries-1:0] snap_open_vec;
+  logic [WcbEntries-1:0] oldest_vec;
+  logic [WcbEntries-1:0] oldest_rest;
+  logic                  trip_all;
+  logic                  trip_rest;
+  logic [WcbIdxW:0]      choice_all;
+  logic [WcbIdxW:0]      choice_rest;
+  logic                  pick_closed;
+  logic                  age_limit_on;
 
   always_comb begin
-    pick_valid_o = 1'b1;
-    if (snap_open_vec != '0) pick_idx_o = first_index(snap_open_vec);
-    else if (aged_vec != '0) pick_idx_o = first_index(aged_vec);
-    else begin
-      pick_idx_o = first_index(oldest_vec);
-      pick_valid_o = (over_high_water || full_stall) && (open_vec != '0);
+    open_count = '0;
+    for (int unsigned i = 0; i < WcbEntries; i++) begin
+      pick_mask[i] = pick_valid_q && (pick_idx_q == WcbIdxW'(i));
+      open_count = open_count + (WcbIdxW + 1)'(open_vec[i]);
+    end
+    open_rest = open_vec & ~pick_mask;
+    rest_count = open_count - (WcbIdxW + 1)'((open_vec & pick_mask) != '0);
+    for (int unsigned i = 0; i < WcbEntries; i++) begin
+      oldest_vec[i] = open_vec[i] && ((open_vec & older_q[i]) == '0);
+      oldest_rest[i] = open_rest[i] && ((open_rest & older_q[i]) == '0);
     end
   end
+
+  assign snap_open_vec = snap_q & open_vec;
+  assign trip_all = (5'(open_count) > cfg_high_water_i) || (store_wait_i && (open_vec == '1));
+  assign trip_rest = (5'(rest_count) > cfg_high_water_i) || (store_wait_i && (open_rest == '1));
+  assign choice_all = drain_choice(snap_open_vec, aged_q & open_vec, oldest_vec, trip_all);
+  assign choice_rest = drain_choice(snap_q & open_rest, aged_q & open_rest, oldest_rest, trip_rest);
+  assign pick_closed = close_i && pick_valid_q && (close_idx_i == pick_idx_q);
+
+  // The aged flags are set a cycle ahead too: a line whose age has reached
+  // the limit is past it in the next cycle. An age saturates at all ones,
+  // so a limit of all ones never trips.
+  assign age_limit_on = (cfg_age_limit_i != '0) && (cfg_age_limit_i != '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_q       <= '0;
+      pick_valid_q <= 1'b0;
+      pick_idx_q   <= '0;
+      pick_line_q  <= '0;
+    end else begin
+      for (int unsigned i = 0; i < WcbEntries; i++) begin
+        aged_q[i] <= open_vec[i] && age_limit_on && (age_q[i] >= cfg_age_limit_i);
+      end
+      if (pick_closed) begin
+        pick_valid_q <= choice_rest[WcbIdxW];
+        pick_idx_q   <= choice_rest[WcbIdxW-1:0];
+        pick_line_q  <= line_q[choice_rest[WcbIdxW-1:0]];
+      end else begin
+        pick_valid_q <= choice_all[WcbIdxW];
+        pick_idx_q   <= choice_all[WcbIdxW-1:0];
+        pick_line_q  <= line_q[choice_all[WcbIdxW-1:0]];
+      end
+    end
+  end
+
+  // A picked line that something else closed in the last cycle is no longer a pick
+  assign pick_valid_o = pick_valid_q && open_vec[pick_idx_q];
+  assign pick_idx_o = pick_idx_q;
+  assign pick_line_o = pick_line_q;
 
   // Store target: merge into the open entry of the line, else the first free one
   logic                 store_merge;
@@ -289,6 +343,9 @@ module rz_l1_wcb
         hazard_q[i] && (state_q[i] != WCB_FREE) |-> is_reserved(state_q[hazard_idx_q[i]]));
   end
 
+  pick_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q && !open_vec[pick_idx_q] |-> $past(close_i) && ($past(close_idx_i) == pick_idx_q));
   store_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_i |-> store_merge || free_o);
   reserved_is_drain_line_a :
