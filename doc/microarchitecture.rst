@@ -305,6 +305,17 @@ or writes the data RAM. Stage 2 answers the CU, which is why the CU never sees
 more than one response per cycle. A store hit is a read-merge-write on the
 maskless data RAM, so every store takes a second pipeline slot.
 
+CU requests come in through a two-entry buffer behind the ready flop. The
+ready falls for the next cycle when the buffer could be full after this one,
+counting a request in every cycle in which the ready is high, so it never
+looks at the valid. An idle front end takes the offered request straight
+into stage 0, and a load hit still takes three cycles. A request that meets
+fill work in the front end waits in the buffer. Responses and the two WCB
+thresholds are registered before any use, so a response reaches the front
+end one cycle after it arrives. The tag RAMs have a write address of their
+own, which only fill work drives, so the CU request reaches the tag read
+address but never a tag write or the victim choice.
+
 A fill writes its victim way whether or not it may install, and the loads
 waiting on it re-read that way back to back before anything else enters. So a
 no-install entry still answers its own loads, and a later store can never
@@ -313,9 +324,31 @@ bank acknowledges it, and its index is the write's ``id``. The drain engine
 therefore only has to wait for the entries it marked at the snapshot.
 
 Each bank has an ordered normal queue and a drain queue in the L1, and one
-bank with a credit is picked round-robin each cycle. A normal-lane request for
-a line whose drain write is on the reserved lane waits for that write's
-acknowledgment, so a line is never in flight on both lanes.
+bank whose head has a credit is picked round-robin each cycle. The pick
+takes the credit from the L1's counter for that bank and lane and goes into
+a pick register, and the next cycle reads the flit from the WCB line or the
+miss entry into the output register. A picked WCB line is closed and the
+miss fields the flit carries do not change while it is out, so the read can
+wait a cycle. The fence step and its order can change, so they are taken at
+the pick. A returned credit sits in its register for one cycle, where it
+already counts, and is added to the counter at the end of that cycle. A
+normal-lane request for a line whose drain write is on the reserved lane
+waits for that write's acknowledgment, so a line is never in flight on both
+lanes.
+
+The WCB's drain pick and the miss table's pick of a waiting entry come from
+registers too. Each is worked out a cycle ahead twice, once over every
+candidate and once without the one in the pick register, and whether that
+one was closed or taken in this cycle chooses between them. So a line or an
+entry can still be handed on every cycle. A registered WCB pick that another
+request closed meanwhile is dropped for a cycle. The aged flags are set a
+cycle ahead, which keeps the age limit exact.
+
+The boundary registers cost a miss two cycles in the L1, one for the output
+register and one for the response register. A miss that hits in the L2 spends
+seven cycles in the L1 (``make test-l1``, test ``latency``). The credit loop
+of a bank and lane gains the output register and the credit register, also
+two cycles.
 
 Lines given up for the age limit or the high-water mark take the reserved
 lane for a reason. On the normal lane they would queue behind the CU's loads
