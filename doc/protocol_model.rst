@@ -18,11 +18,15 @@ number gives its coherence order. The model contains:
 
 - per CU: the L1 copy of d, a one-line WCB with its snapshot mark, two miss
   entries with no-install and waiters, the drain engine (pending and covered
-  commands per bank, held agent releases and release fences, write epochs for
-  "every write sent before the snapshot"), and the acquire slot count
-  (sync_slots is 1)
-- per CU and bank: a normal request lane of depth 2, the reserved request
-  slot, a normal response lane and the reserved drain-command slot
+  commands per bank, drain-dones owed per bank, held agent releases and
+  release fences, write epochs for "every write sent before the snapshot"),
+  and the acquire slot count (sync_slots is 1)
+- per CU and bank: the L1's ordered normal queue, the normal request lane of
+  ``LANE_DEPTH`` entries and the reserved request slot, with the L1's two
+  credit counters and the credits on their way back to it
+- per bank and CU: the bank's response queue, the normal response lane of
+  ``LANE_DEPTH`` entries and the reserved drain-command slot, with the bank's
+  two credit counters and the credits on their way back to it
 - per bank: a one-set, one-way detector slice whose entry has pending, writer
   and seen masks per 4-byte half, the per-CU command, fresh-drain and
   eviction-wait state, and a promotion buffer of 3 entries
@@ -72,6 +76,39 @@ checker tries each.
      - A in bank 0
      - X acquires A, loads d, acquires A again with an RMW and loads d, while
        Y and Z release A. This checks the seen bit.
+
+Credits
+~~~~~~~
+
+The lanes count credits at the sender, as the crossbar does (see Credits in
+``microarchitecture.rst``). ``LANE_DEPTH`` stands for ``xbar_depth`` and is 1
+by default. The L1 has a normal and a reserved counter for each bank, and the
+bank has one of each for every CU. They start at ``LANE_DEPTH`` and one. A
+flit takes a credit when it leaves its sender's queue for the lane. Its slot
+frees when the bank commits the request or the L1 takes the response, and the
+credit then travels back as a count of its own, which the sender adds to its
+counter in a later step. So a slot is never used again in the step that frees
+it. In every state the model checks, for each pair and lane, that the credits
+at the sender, the flits in the lane and the credits on their way back add up
+to the depth.
+
+A flit waits at its sender while the sender has no credit. The L1 keeps one
+ordered normal queue per bank, as the RTL does. A load miss puts the WCB's
+line and then its read into that queue in one step. An acquire fence goes
+into the queue of every bank at once, and each copy leaves on its own credit.
+At depth 1 the read therefore leaves only after the write's credit has come
+back. The bank keeps its responses to each CU in order, and a drain command
+waits in the detector for its reserved credit. A finished drain owes a
+drain-done to every bank it covers, and each drain-done leaves when its
+reserved credit is back, so a held release can reach its bank before it.
+
+Three shortcuts keep the state count down without losing a behaviour. A flit
+leaves its queue in the step in which its sender has a credit for it, because
+it can then wait in the lane for as long as any later step needs. A credit on
+its way back is counted only once a flit waits for it. Until then the return
+changes nothing that another rule reads, so counting it later only removes
+interleavings. The miss entries and the promotion buffer entries are
+scalarsets, so states that differ only in which entry holds what count once.
 
 Pipeline model
 --------------
@@ -137,6 +174,12 @@ What the models check
    * - Ownership
      - One drain command per bank and CU, one parked response per wavefront.
      - One detector way per key, one parked response per CU.
+   * - Credits
+     - For every pair and lane, the credits at the sender, the flits in the
+       lane and the credits on their way back add up to the depth. A flit
+       waits at its sender only without a credit, and no queue overflows.
+     - Not modelled. Each CU has a one-entry normal lane and may refill it in
+       any cycle after the commit, which covers a credit that comes back late.
    * - Responses
      - Every response has a waiting wavefront, and a run ends with every
        wavefront done and every lane empty.
@@ -150,36 +193,64 @@ What the models check
 Running the models
 ------------------
 
-``make model`` generates both verifiers from the sources with every scenario
-in one run each, compiles them with ``-O2 -mcx16`` into ``build/model/``, and
-fails if a verifier finds an error or runs past five minutes. Measured with
-``make model`` on a shared eight-core machine:
+``make model`` generates the verifiers from the sources, compiles them with
+``-O2 -mcx16`` into ``build/model/`` and checks them with two threads
+(``MODEL_THREADS``). A run fails if its verifier finds an error or runs past
+five minutes. The message model is checked at lane depth 1, the default
+``xbar_depth``, and again at depth 2. Each depth is split into two runs of
+four scenarios, so that no run comes near the limit. The split leaves nothing
+out, and neither depth needed a cut-down model (fewer CUs, banks, lines or
+operations). Measured with one ``make model`` on a shared eight-core machine
+that other jobs kept busy:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 20 25
+   :widths: 34 12 12 14 14 14
 
-   * - Model
+   * - Run
+     - Lane depth
+     - Scenarios
      - States
      - Check time
      - Build time
-   * - Message model, scenarios 1 to 8
-     - 1,177,393
-     - 16 s
-     - 62 s
-   * - Pipeline model, scenarios 1 to 5
+   * - ``msg-1-4``
+     - 1
+     - 1 to 4
+     - 1,308,476
+     - 149 s
+     - 114 s
+   * - ``msg-5-8``
+     - 1
+     - 5 to 8
+     - 1,074,564
+     - 116 s
+     - 94 s
+   * - ``msg-1-4-LANE_DEPTH-2``
+     - 2
+     - 1 to 4
+     - 957,525
+     - 120 s
+     - 119 s
+   * - ``msg-5-8-LANE_DEPTH-2``
+     - 2
+     - 5 to 8
+     - 580,891
+     - 73 s
+     - 126 s
+   * - ``pipe-0`` (pipeline model)
+     - 1
+     - 1 to 5
      - 81,559
-     - 3 s
-     - 44 s
+     - 6 s
+     - 53 s
 
-The whole target took 1 min 46 s in the run that measured the message model.
-The pipeline row comes from a later run, after the fill path change, on a
-busier machine. Build time is rumur plus gcc, and the
-check times vary with the load on the machine (23 s in an earlier run).
-Scenario 4 of the message model, the eviction race, is the largest at about
-640,000 states.
+The whole target took 16 min 10 s. Build time is rumur plus gcc, and both
+times vary with the load on the machine. Scenario 4, the eviction race, is the
+largest, with 1,197,805 states at depth 1 when checked alone. The deeper lane
+gives fewer states, because fewer flits wait at their sender for a credit.
 
-A single model is run with ``model-one``, which also sets constants:
+A single model is run with ``model-one``, which also takes a range of
+scenarios (``MODEL_SCENARIO=5-8``) and sets constants:
 
 .. code-block:: sh
 
@@ -190,7 +261,8 @@ Counterexamples
 
 Each constant below selects the plan's rule (``false``) or the fixed rule
 (``true``). ``make model`` runs the fixed rules. The trace is in the ``.log``
-file that ``model-one`` names.
+file that ``model-one`` names. The two message-model cases are still found
+with the credits at lane depth 1.
 
 Shared writer mask of one 8-byte entry
    .. code-block:: sh
@@ -302,9 +374,14 @@ What the models leave out
   of the same CU covers that case.
 - 8-byte accesses to the sync words. The half masks are checked with 4-byte
   flags only.
-- In the message model, L2 misses, MSHRs and credits (a bank takes any
-  waiting head, in any order). In the pipeline model, the L1s, the write-retire
-  buffer, sub-bank conflicts and victim write-back.
+- In the message model, L2 misses, MSHRs and retries (a bank takes any head
+  that has left its sender, in any order), the bank's one output register for
+  responses and drain commands, and the cycles of the credit loop. A credit
+  comes back in some later step, not after exactly two cycles. The L1 queue
+  per bank and the bank's response queue per CU hold 4 flits, and a fifth
+  fails an assertion, so a bank that stalls on a full response queue is not
+  modelled. In the pipeline model, the L1s, the write-retire buffer, sub-bank
+  conflicts and victim write-back.
 - The owed-MSHR rule is in the pipeline model, but a liveness check without
   fairness cannot show that a CU refused an MSHR is served in the end.
 - Detector sets of more than two ways, and more than 3 CUs. The seen bit is

@@ -1,10 +1,14 @@
 -- Scope promotion, message level: L1 write-combining buffer and drain engine,
--- crossbar lanes, detector slices and promotion buffers, one bank step per access.
+-- crossbar lanes with sender credits, detector slices and promotion buffers,
+-- one bank step per access.
 
 const
-  -- selected by dv/murphi/model.mk; 0 checks every scenario in one run
-  SCENARIO : 0;
   NUM_SCENARIOS : 8;
+  -- selected by dv/murphi/model.mk; 0 checks FIRST_SCENARIO to LAST_SCENARIO
+  -- in one run
+  SCENARIO : 0;
+  FIRST_SCENARIO : 1;
+  LAST_SCENARIO : NUM_SCENARIOS;
   -- review case 1: pending and writer masks per 4-byte half
   FIX_HALF_MASKS : true;
   -- review case 3: an agent or system release never clears a pending bit
@@ -18,8 +22,11 @@ const
   NUM_BANKS : 2;
   SYNC_SLOTS : 1;
   MISS_ENTRIES : 2;
-  LANE_DEPTH : 2;
-  RESP_DEPTH : 4;
+  -- normal-lane credits per pair (xbar_depth), one credit per reserved lane
+  LANE_DEPTH : 1;
+  -- L1 normal queue per bank and bank response queue per CU, lane included
+  REQ_QUEUE : 4;
+  RESP_QUEUE : 4;
   MAX_VERSION : 2;
   MAX_PC : 4;
   PROMO_ENTRIES : 3;  -- NUM_CU x SYNC_SLOTS
@@ -40,8 +47,8 @@ type
   version_t : 0..MAX_VERSION;
   line_t : array [cu_t] of version_t;
   pc_t : 0..MAX_PC;
-  miss_t : 0..MISS_ENTRIES-1;
-  promo_t : 0..PROMO_ENTRIES-1;
+  miss_t : scalarset(MISS_ENTRIES);
+  promo_t : scalarset(PROMO_ENTRIES);
   epoch_t : 0..1;
   kind_t : 0..3;
 
@@ -94,14 +101,24 @@ type
     inval : boolean;
   end;
 
+  -- entries below sent have left the sender, each holding a credit
   req_lane_t : record
-    count : 0..LANE_DEPTH;
-    q : array [0..LANE_DEPTH-1] of req_t;
+    count : 0..REQ_QUEUE;
+    sent : 0..LANE_DEPTH;
+    q : array [0..REQ_QUEUE-1] of req_t;
   end;
 
   rsp_lane_t : record
-    count : 0..RESP_DEPTH;
-    q : array [0..RESP_DEPTH-1] of rsp_t;
+    count : 0..RESP_QUEUE;
+    sent : 0..LANE_DEPTH;
+    q : array [0..RESP_QUEUE-1] of rsp_t;
+  end;
+
+  credit_t : record
+    normal : 0..LANE_DEPTH;
+    normal_back : 0..LANE_DEPTH;
+    reserved : boolean;
+    reserved_back : boolean;
   end;
 
   miss_entry_t : record
@@ -117,14 +134,15 @@ type
     wcb_snap : boolean;
     wcb_data : version_t;
     miss : array [miss_t] of miss_entry_t;
-    normal_out : 0..LANE_DEPTH+RESP_DEPTH;
+    normal_out : 0..REQ_QUEUE+RESP_QUEUE;
     reserved_out : 0..2;
-    writes_out : array [epoch_t] of 0..LANE_DEPTH+RESP_DEPTH;
+    writes_out : array [epoch_t] of 0..REQ_QUEUE+RESP_QUEUE;
     epoch : epoch_t;
     draining : boolean;
     drain_line : drain_line_t;
     cmd_pending : array [bank_t] of boolean;
     cmd_covered : array [bank_t] of boolean;
+    done_owed : array [bank_t] of boolean;
     held : array [wf_t] of held_t;
     slots : 0..SYNC_SLOTS;
   end;
@@ -173,8 +191,11 @@ var
   req_normal : array [cu_t] of array [bank_t] of req_lane_t;
   req_reserved : array [cu_t] of array [bank_t] of req_t;
   req_reserved_valid : array [cu_t] of array [bank_t] of boolean;
+  req_credit : array [cu_t] of array [bank_t] of credit_t;
   rsp_normal : array [bank_t] of array [cu_t] of rsp_lane_t;
+  cmd_ready : array [bank_t] of array [cu_t] of boolean;
   cmd_slot : array [bank_t] of array [cu_t] of boolean;
+  rsp_credit : array [bank_t] of array [cu_t] of credit_t;
 
   det : array [bank_t] of det_entry_t;
   cmd_out : array [bank_t] of array [cu_t] of boolean;
@@ -443,45 +464,87 @@ begin
   return o = ORD_ACQUIRE | o = ORD_ACQ_REL;
 end;
 
-function req_space(c : cu_t; b : bank_t; n : 0..2) : boolean;
+-- A flit leaves its queue as soon as its sender holds a credit. A later
+-- departure is covered by the flit waiting longer in the lane.
+procedure send_requests(c : cu_t; b : bank_t);
 begin
-  return req_normal[c][b].count + n <= LANE_DEPTH;
+  for i : 1..LANE_DEPTH do
+    if req_normal[c][b].sent < req_normal[c][b].count & req_credit[c][b].normal > 0 then
+      req_normal[c][b].sent := req_normal[c][b].sent + 1;
+      req_credit[c][b].normal := req_credit[c][b].normal - 1;
+    endif;
+  endfor;
 end;
 
 procedure push_req(c : cu_t; b : bank_t; r : req_t);
 begin
-  assert req_normal[c][b].count < LANE_DEPTH "request lane overflow";
+  assert req_normal[c][b].count < REQ_QUEUE "L1 normal queue overflow";
   req_normal[c][b].q[req_normal[c][b].count] := r;
   req_normal[c][b].count := req_normal[c][b].count + 1;
+  send_requests(c, b);
 end;
 
+-- the bank commits the head, and its credit starts back to the L1
 procedure pop_req(c : cu_t; b : bank_t);
 begin
-  for i := 0 to LANE_DEPTH - 2 do
+  for i : 0..REQ_QUEUE-1 do
     if i + 1 < req_normal[c][b].count then
       req_normal[c][b].q[i] := req_normal[c][b].q[i + 1];
     endif;
   endfor;
   req_normal[c][b].count := req_normal[c][b].count - 1;
   undefine req_normal[c][b].q[req_normal[c][b].count];
+  req_normal[c][b].sent := req_normal[c][b].sent - 1;
+  req_credit[c][b].normal_back := req_credit[c][b].normal_back + 1;
+end;
+
+procedure send_responses(b : bank_t; c : cu_t);
+begin
+  for i : 1..LANE_DEPTH do
+    if rsp_normal[b][c].sent < rsp_normal[b][c].count & rsp_credit[b][c].normal > 0 then
+      rsp_normal[b][c].sent := rsp_normal[b][c].sent + 1;
+      rsp_credit[b][c].normal := rsp_credit[b][c].normal - 1;
+    endif;
+  endfor;
 end;
 
 procedure push_rsp(b : bank_t; c : cu_t; r : rsp_t);
 begin
-  assert rsp_normal[b][c].count < RESP_DEPTH "response lane overflow";
+  assert rsp_normal[b][c].count < RESP_QUEUE "bank response queue overflow";
   rsp_normal[b][c].q[rsp_normal[b][c].count] := r;
   rsp_normal[b][c].count := rsp_normal[b][c].count + 1;
+  send_responses(b, c);
 end;
 
+-- the L1 takes the head, and its credit starts back to the bank
 procedure pop_rsp(b : bank_t; c : cu_t);
 begin
-  for i := 0 to RESP_DEPTH - 2 do
+  for i : 0..RESP_QUEUE-1 do
     if i + 1 < rsp_normal[b][c].count then
       rsp_normal[b][c].q[i] := rsp_normal[b][c].q[i + 1];
     endif;
   endfor;
   rsp_normal[b][c].count := rsp_normal[b][c].count - 1;
   undefine rsp_normal[b][c].q[rsp_normal[b][c].count];
+  rsp_normal[b][c].sent := rsp_normal[b][c].sent - 1;
+  rsp_credit[b][c].normal_back := rsp_credit[b][c].normal_back + 1;
+end;
+
+procedure send_command_flit(b : bank_t; y : cu_t);
+begin
+  if cmd_ready[b][y] & rsp_credit[b][y].reserved then
+    cmd_ready[b][y] := false;
+    cmd_slot[b][y] := true;
+    rsp_credit[b][y].reserved := false;
+  endif;
+end;
+
+procedure reset_credits(var k : credit_t);
+begin
+  k.normal := LANE_DEPTH;
+  k.normal_back := 0;
+  k.reserved := true;
+  k.reserved_back := false;
 end;
 
 procedure write_req(var r : req_t; e : epoch_t; drain : boolean; data : version_t);
@@ -493,7 +556,7 @@ end;
 -- every normal-lane request to the line ahead is drain traffic
 function lane_only_drain(c : cu_t; b : bank_t) : boolean;
 begin
-  for i := 0 to LANE_DEPTH - 1 do
+  for i : 0..REQ_QUEUE-1 do
     if i < req_normal[c][b].count then
       if req_normal[c][b].q[i].kind != RQ_WRITE then return false; endif;
       if !req_normal[c][b].q[i].drain then return false; endif;
@@ -513,6 +576,9 @@ begin
   undefine thread[c][w].read_hb;
   if op_at(c, w, thread[c][w].pc) = OP_END then
     thread[c][w].state := TH_DONE;
+    undefine thread[c][w].hb;
+    undefine thread[c][w].fence_hb;
+    undefine thread[c][w].relaxed_hb;
   else
     thread[c][w].state := TH_READY;
   endif;
@@ -539,9 +605,10 @@ end;
 
 procedure send_command(b : bank_t; y : cu_t);
 begin
-  assert !cmd_slot[b][y] "drain command slot busy";
+  assert !cmd_ready[b][y] & !cmd_slot[b][y] "drain command slot busy";
   assert !cmd_out[b][y] "second drain command outstanding";
-  cmd_slot[b][y] := true;
+  cmd_ready[b][y] := true;
+  send_command_flit(b, y);
   cmd_out[b][y] := true;
   rel_after[b][y] := false;
 end;
@@ -770,7 +837,7 @@ end;
 ---------------------------------------------------------------------------
 -- start
 
-ruleset sc : 1..NUM_SCENARIOS do
+ruleset sc : FIRST_SCENARIO..LAST_SCENARIO do
 startstate "reset"
 begin
   scenario := (SCENARIO = 0 ? sc : SCENARIO);
@@ -811,6 +878,7 @@ begin
     for b : bank_t do
       l1[c].cmd_pending[b] := false;
       l1[c].cmd_covered[b] := false;
+      l1[c].done_owed[b] := false;
     endfor;
     for w : wf_t do l1[c].held[w] := HELD_NONE; endfor;
     l1[c].slots := 0;
@@ -818,11 +886,16 @@ begin
     for b : bank_t do
       undefine req_normal[c][b];
       req_normal[c][b].count := 0;
+      req_normal[c][b].sent := 0;
       undefine req_reserved[c][b];
       req_reserved_valid[c][b] := false;
+      reset_credits(req_credit[c][b]);
       undefine rsp_normal[b][c];
       rsp_normal[b][c].count := 0;
+      rsp_normal[b][c].sent := 0;
+      cmd_ready[b][c] := false;
       cmd_slot[b][c] := false;
+      reset_credits(rsp_credit[b][c]);
       cmd_out[b][c] := false;
       rel_after[b][c] := false;
       evict_wait[b][c] := WAIT_NONE;
@@ -894,8 +967,7 @@ ruleset c : cu_t; w : wf_t do
     rule "load miss"
       thread[c][w].state = TH_READY & cur_op(c, w) = OP_LOAD & !l1[c].valid &
       !(exists n : miss_t do l1[c].miss[n].busy & !l1[c].miss[n].no_install endexists) &
-      !l1[c].miss[m].busy & l1[c].reserved_out = 0 &
-      req_space(c, DATA_BANK, (l1[c].wcb_valid ? 2 : 1))
+      !l1[c].miss[m].busy & l1[c].reserved_out = 0
     ==>
     var r : req_t;
     begin
@@ -928,8 +1000,7 @@ ruleset c : cu_t; w : wf_t do
   ruleset k : kind_t do
     rule "release atomic"
       thread[c][w].state = TH_READY & cur_op(c, w) = OP_RELEASE &
-      allowed(current(c, w), k) &
-      (k >= 2 | req_space(c, word_bank(cur_word(c, w)), 1))
+      allowed(current(c, w), k)
     ==>
     var r : req_t;
     begin
@@ -952,8 +1023,7 @@ ruleset c : cu_t; w : wf_t do
 
     rule "acquire atomic"
       thread[c][w].state = TH_READY & cur_op(c, w) = OP_ACQUIRE &
-      allowed(current(c, w), k) & l1[c].slots < SYNC_SLOTS &
-      req_space(c, word_bank(cur_word(c, w)), 1)
+      allowed(current(c, w), k) & l1[c].slots < SYNC_SLOTS
     ==>
     var r : req_t;
     begin
@@ -971,8 +1041,7 @@ ruleset c : cu_t; w : wf_t do
 
     rule "relaxed atomic"
       thread[c][w].state = TH_READY & cur_op(c, w) = OP_RELAXED &
-      allowed(current(c, w), k) & k < 3 &
-      req_space(c, word_bank(cur_word(c, w)), 1)
+      allowed(current(c, w), k) & k < 3
     ==>
     var r : req_t;
     begin
@@ -990,7 +1059,7 @@ ruleset c : cu_t; w : wf_t do
 
   rule "held release leaves"
     thread[c][w].state = TH_HELD & l1[c].held[w] = HELD_GO &
-    cur_op(c, w) = OP_RELEASE & req_space(c, word_bank(thread[c][w].word), 1)
+    cur_op(c, w) = OP_RELEASE
   ==>
   var r : req_t;
   begin
@@ -1021,7 +1090,7 @@ ruleset c : cu_t; w : wf_t do
 
   rule "acquire fence"
     thread[c][w].state = TH_READY & cur_op(c, w) = OP_FENCE_ACQ &
-    l1[c].slots < SYNC_SLOTS & forall b : bank_t do req_space(c, b, 1) endforall
+    l1[c].slots < SYNC_SLOTS
   ==>
   var r : req_t;
   begin
@@ -1043,7 +1112,7 @@ endruleset;
 ruleset c : cu_t do
 
   rule "wcb age write"
-    l1[c].wcb_valid & !l1[c].wcb_snap & l1[c].reserved_out = 0 & req_space(c, DATA_BANK, 1)
+    l1[c].wcb_valid & !l1[c].wcb_snap & l1[c].reserved_out = 0
   ==>
   var r : req_t;
   begin
@@ -1079,11 +1148,12 @@ ruleset c : cu_t do
 
   rule "drain line on reserved lane"
     l1[c].draining & l1[c].drain_line = DL_UNSENT & l1[c].wcb_snap &
-    l1[c].normal_out = 0 & !req_reserved_valid[c][DATA_BANK]
+    l1[c].normal_out = 0 & req_credit[c][DATA_BANK].reserved
   ==>
   begin
     write_req(req_reserved[c][DATA_BANK], l1[c].epoch, true, l1[c].wcb_data);
     req_reserved_valid[c][DATA_BANK] := true;
+    req_credit[c][DATA_BANK].reserved := false;
     l1[c].reserved_out := l1[c].reserved_out + 1;
     l1[c].drain_line := DL_FLIGHT;
     l1[c].wcb_valid := false;
@@ -1093,8 +1163,7 @@ ruleset c : cu_t do
 
   rule "drain line on normal lane"
     l1[c].draining & l1[c].drain_line = DL_UNSENT & l1[c].wcb_snap &
-    l1[c].reserved_out = 0 & (l1[c].normal_out > 0 | lane_only_drain(c, DATA_BANK)) &
-    req_space(c, DATA_BANK, 1)
+    l1[c].reserved_out = 0 & (l1[c].normal_out > 0 | lane_only_drain(c, DATA_BANK))
   ==>
   var r : req_t;
   begin
@@ -1108,15 +1177,12 @@ ruleset c : cu_t do
   endrule;
 
   rule "drain completes"
-    l1[c].draining & l1[c].drain_line = DL_NONE & l1[c].writes_out[1 - l1[c].epoch] = 0 &
-    forall b : bank_t do !l1[c].cmd_covered[b] | !req_reserved_valid[c][b] endforall
+    l1[c].draining & l1[c].drain_line = DL_NONE & l1[c].writes_out[1 - l1[c].epoch] = 0
   ==>
   begin
     for b : bank_t do
       if l1[c].cmd_covered[b] then
-        undefine req_reserved[c][b];
-        req_reserved[c][b].kind := RQ_DONE;
-        req_reserved_valid[c][b] := true;
+        l1[c].done_owed[b] := true;
         l1[c].cmd_covered[b] := false;
       endif;
     endfor;
@@ -1127,17 +1193,30 @@ ruleset c : cu_t do
   endrule;
 
   ruleset b : bank_t do
+    rule "drain-done leaves"
+      l1[c].done_owed[b] & req_credit[c][b].reserved
+    ==>
+    begin
+      undefine req_reserved[c][b];
+      req_reserved[c][b].kind := RQ_DONE;
+      req_reserved_valid[c][b] := true;
+      req_credit[c][b].reserved := false;
+      l1[c].done_owed[b] := false;
+    endrule;
+
     rule "drain command arrives"
       cmd_slot[b][c]
     ==>
     begin
-      assert !l1[c].cmd_pending[b] "drain command while one is pending";
+      assert !l1[c].cmd_pending[b] & !l1[c].cmd_covered[b] & !l1[c].done_owed[b]
+        "drain command while one is pending";
       cmd_slot[b][c] := false;
+      rsp_credit[b][c].reserved_back := true;
       l1[c].cmd_pending[b] := true;
     endrule;
 
     rule "response arrives"
-      rsp_normal[b][c].count > 0
+      rsp_normal[b][c].sent > 0
     ==>
     var s : rsp_t;
         w : wf_t;
@@ -1223,17 +1302,64 @@ ruleset b : bank_t; c : cu_t do
     r := req_reserved[c][b];
     req_reserved_valid[c][b] := false;
     undefine req_reserved[c][b];
+    req_credit[c][b].reserved_back := true;
     bank_process(b, c, r, true);
   endrule;
 
   rule "bank takes normal"
-    req_normal[c][b].count > 0
+    req_normal[c][b].sent > 0
   ==>
   var r : req_t;
   begin
     r := req_normal[c][b].q[0];
     pop_req(c, b);
     bank_process(b, c, r, false);
+  endrule;
+
+endruleset;
+
+---------------------------------------------------------------------------
+-- credit returns
+
+-- A returning credit is counted only once a flit waits for it. Until then the
+-- return touches nothing that another rule reads, so leaving it late drops
+-- interleavings but no behaviour.
+ruleset c : cu_t; b : bank_t do
+
+  rule "request credit returns"
+    req_credit[c][b].normal_back > 0 & req_normal[c][b].sent < req_normal[c][b].count
+  ==>
+  begin
+    req_credit[c][b].normal_back := req_credit[c][b].normal_back - 1;
+    req_credit[c][b].normal := req_credit[c][b].normal + 1;
+    send_requests(c, b);
+  endrule;
+
+  rule "reserved request credit returns"
+    req_credit[c][b].reserved_back &
+    (l1[c].done_owed[b] | (b = DATA_BANK & l1[c].drain_line = DL_UNSENT))
+  ==>
+  begin
+    req_credit[c][b].reserved_back := false;
+    req_credit[c][b].reserved := true;
+  endrule;
+
+  rule "response credit returns"
+    rsp_credit[b][c].normal_back > 0 & rsp_normal[b][c].sent < rsp_normal[b][c].count
+  ==>
+  begin
+    rsp_credit[b][c].normal_back := rsp_credit[b][c].normal_back - 1;
+    rsp_credit[b][c].normal := rsp_credit[b][c].normal + 1;
+    send_responses(b, c);
+  endrule;
+
+  rule "drain command credit returns"
+    rsp_credit[b][c].reserved_back & cmd_ready[b][c]
+  ==>
+  begin
+    rsp_credit[b][c].reserved_back := false;
+    rsp_credit[b][c].reserved := true;
+    send_command_flit(b, c);
   endrule;
 
 endruleset;
@@ -1272,8 +1398,8 @@ begin
        !l1[c].wcb_valid & !l1[c].draining &
        (forall b : bank_t do
           req_normal[c][b].count = 0 & !req_reserved_valid[c][b] &
-          rsp_normal[b][c].count = 0 & !cmd_slot[b][c] & !l1[c].cmd_pending[b] &
-          !cmd_out[b][c]
+          rsp_normal[b][c].count = 0 & !cmd_ready[b][c] & !cmd_slot[b][c] &
+          !l1[c].cmd_pending[b] & !l1[c].done_owed[b] & !cmd_out[b][c]
         endforall)
      endforall) &
     (forall b : bank_t do
@@ -1303,6 +1429,33 @@ invariant "one parked response per wavefront"
 
 invariant "a drain command outstanding per bank and CU"
   forall b : bank_t do forall c : cu_t do
-    (cmd_slot[b][c] -> cmd_out[b][c]) & (l1[c].cmd_pending[b] -> cmd_out[b][c]) &
-    (l1[c].cmd_covered[b] -> cmd_out[b][c])
+    (cmd_ready[b][c] -> cmd_out[b][c]) & (cmd_slot[b][c] -> cmd_out[b][c]) &
+    (l1[c].cmd_pending[b] -> cmd_out[b][c]) & (l1[c].cmd_covered[b] -> cmd_out[b][c]) &
+    (l1[c].done_owed[b] -> cmd_out[b][c]) & !(cmd_ready[b][c] & cmd_slot[b][c])
+  endforall endforall;
+
+function count_true(a : boolean; b : boolean; c : boolean) : 0..3;
+begin
+  return (a ? 1 : 0) + (b ? 1 : 0) + (c ? 1 : 0);
+end;
+
+invariant "request credits, flits and returning credits fill each lane"
+  forall c : cu_t do forall b : bank_t do
+    req_credit[c][b].normal + req_normal[c][b].sent + req_credit[c][b].normal_back = LANE_DEPTH &
+    req_normal[c][b].sent <= req_normal[c][b].count &
+    count_true(req_credit[c][b].reserved, req_reserved_valid[c][b], req_credit[c][b].reserved_back) = 1
+  endforall endforall;
+
+invariant "response credits, flits and returning credits fill each lane"
+  forall b : bank_t do forall c : cu_t do
+    rsp_credit[b][c].normal + rsp_normal[b][c].sent + rsp_credit[b][c].normal_back = LANE_DEPTH &
+    rsp_normal[b][c].sent <= rsp_normal[b][c].count &
+    count_true(rsp_credit[b][c].reserved, cmd_slot[b][c], rsp_credit[b][c].reserved_back) = 1
+  endforall endforall;
+
+invariant "a flit waits at its sender only without a credit"
+  forall c : cu_t do forall b : bank_t do
+    (req_normal[c][b].sent < req_normal[c][b].count -> req_credit[c][b].normal = 0) &
+    (rsp_normal[b][c].sent < rsp_normal[b][c].count -> rsp_credit[b][c].normal = 0) &
+    (cmd_ready[b][c] -> !rsp_credit[b][c].reserved)
   endforall endforall;

@@ -3,9 +3,12 @@
 -- written in the data stage.
 
 const
-  -- selected by dv/murphi/model.mk; 0 checks every scenario in one run
-  SCENARIO : 0;
   NUM_SCENARIOS : 5;
+  -- selected by dv/murphi/model.mk; 0 checks FIRST_SCENARIO to LAST_SCENARIO
+  -- in one run
+  SCENARIO : 0;
+  FIRST_SCENARIO : 1;
+  LAST_SCENARIO : NUM_SCENARIOS;
   -- the tag-stage detector read sees the data-stage write of the same cycle
   FIX_DET_BYPASS : true;
   -- an atomic follows any older same-line atomic, and the data-stage read
@@ -709,7 +712,7 @@ end;
 ---------------------------------------------------------------------------
 -- start
 
-ruleset sc : 1..NUM_SCENARIOS do
+ruleset sc : FIRST_SCENARIO..LAST_SCENARIO do
 startstate "reset"
 begin
   scenario := (SCENARIO = 0 ? sc : SCENARIO);

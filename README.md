@@ -112,7 +112,7 @@ CI, and the reference model's search figure from a run of
 | RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,489 of 2,490 lines and 934 of 936 branches in all, every module at 100% but `rz_l1_miss` (99.2% of lines, 98.6% of branches) and `rz_l2_walk` (98.1% of branches), with 11 exclusion rules, each with its reason in `dv/cov/exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 65 of 66 hit, one listed as known (see Known issues) | `make coverage` |
 | Formal property sets | pass | 5 of 5: crossbar unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
-| Promotion protocol, message model | passes | 1,177,393 states | `make model` |
+| Promotion protocol, message model, with credits at lane depths 1 and 2 | passes | 2,383,040 states at depth 1 and 1,538,416 at depth 2, in two runs each | `make model` |
 | Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
 | `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 21 minutes (1,262 s), 515 passed, 0 failed, 2 known | `bash .ci/run` |
@@ -259,9 +259,7 @@ routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
 - With `xbar_depth` 1 the small builds lose streaming throughput, for which
   no target is set: `dr11_throughput` gives 56.8% and 67.4% (with stores) at
   4x2 and 28.5% and 40.2% at 2x1, where a CU's next head waits for the
-  previous one's commit. They can be built with a deeper crossbar. The
-  message model of the promotion protocol cannot be built with a lane depth
-  of 1, so it still checks depth 2.
+  previous one's commit. They can be built with a deeper crossbar.
 - The cover point `l2_walk_retry_pending_c` (a walk visit that finds its way
   with an MSHR in D) is never hit and reports KNOWN
   (`dv/cov/known_covers.txt`). The walk picks only ways without an MSHR and
