@@ -244,9 +244,9 @@ module rz_l2_mshr
   function automatic logic [MshrIdW:0] first_set(logic [NumMshr-1:0] bits);
     logic        node_valid[2*NumMshr];
     mshr_index_t node_index[2*NumMshr];
-    for (int unsigned i = 0; i < NumMshr; i++) begin
-      node_valid[NumMshr+i] = bits[i];
-      node_index[NumMshr+i] = MshrIdW'(i);
+    for (int unsigned leaf = 0; leaf < NumMshr; leaf++) begin
+      node_valid[NumMshr+leaf] = bits[leaf];
+      node_index[NumMshr+leaf] = MshrIdW'(leaf);
     end
     for (int unsigned n = NumMshr - 1; n >= 1; n--) begin
       node_valid[n] = node_valid[2*n] || node_valid[2*n+1];
