@@ -349,7 +349,8 @@ the credit loops.
      - high
      - The reserved request lane has two slots per pair, and a sender may
        spend a registered credit pulse in the cycle it sees it.
-     - ``promo_latency`` (top, 16x8)
+     - ``promo_latency`` (top, 16x8): 106 cycles for 16 lines in the flag's
+       bank, and 31, 46 and 74 cycles for 0, 1 and 8 lines
    * - B2
      - Read literally, the bank's response output register was free only in
        the cycle after its flit was sent, so a bank could send one response
@@ -358,7 +359,8 @@ the credit loops.
      - The register loads again in the cycle its flit is on the wire. The
        credit return is named after the crossbar's output register for the
        L1.
-     - ``l2_hit_random`` (top, 16x8)
+     - ``l2_hit_random`` (top, 16x8), 99.4% of one access per bank per
+       cycle, and ``throughput`` (bank unit), one read hit per cycle
    * - B3
      - All 64 MSHRs are ready with four targets each, so T is free one
        cycle in five. The bank's input buffer holds two normal flits and a
@@ -369,15 +371,17 @@ the credit loops.
      - The input buffer sends reserved-lane flits to T first. The wait is
        bounded by three free T cycles of normal traffic, and the
        specification states it.
-     - ``drain_wait`` (bank unit), ``promo_drain_mshr_full`` (top)
+     - ``drain_wait`` (bank unit, normal reads offered beside the drain
+       lines, bound 16 cycles, worst seen 12), ``buffer_retry`` (bank
+       unit), ``promo_drain_mshr_full`` (top)
    * - B4
      - The L1's ready is a flop and its front end serves fills first. A
        request accepted in the cycle a fill reaches the front end has
        nowhere to go and is never answered.
      - medium
      - The L1 takes CU requests into a two-entry buffer behind the ready.
-     - L1 unit tests with back-to-back fills under a CU stream, random
-       top-level tests (one response per request)
+     - ``fill_handshake`` and ``reset_first`` (L1 unit), random top-level
+       tests (one response per request)
    * - B5
      - The memory port's write-back queue is held full by AWREADY, and a
        write-back of dirty line L waits in the port's new per-bank buffer.
@@ -387,10 +391,11 @@ the credit loops.
      - high
      - A write-back in the port's buffer counts as handed over, reads are
        compared with that buffer too, the port's drain covers it, and the
-       bank raises its drain request only once its write-back output
-       register is empty.
-     - memory port unit tests, ``system_writeback`` and ``maint_traffic``
-       (top)
+       bank raises its drain request once every write-back it held when
+       the walk's last visit settled, its output register included, has
+       been handed over.
+     - ``raw_same_cycle`` and ``drain_same_cycle`` (memory port unit),
+       ``system_writeback`` and ``maint_traffic`` (top)
    * - B6
      - An APB setup phase in the cycle the internal reset releases is
        sampled while the control block's decode flops are still in reset,
@@ -398,7 +403,8 @@ the credit loops.
      - medium
      - An access phase whose setup phase was not decoded is decoded then
        and answered with one wait state.
-     - control unit tests
+     - ``make test-ctrl``, whose APB sequences include accesses whose setup
+       or access phase meets a reset and check the one wait state
    * - B7
      - The crossbar section kept reasons and figures that the change voids
        (the packing reason, the promotion figures at depth 1 and 2, the
