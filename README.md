@@ -32,11 +32,16 @@ control block, all on one clock.
   drain engine with the snapshot rule, per-bank issue and agent-scope release
   and acquire handling, and the all-bank system fences around ordered
   system-scope atomics.
-- Crossbar: per-pair crosspoint buffers with credits on both networks, a
-  reserved lane for drain traffic, round-robin arbitration, two cycles each
-  way. A crosspoint keeps only the fields its lane carries, and the normal
-  lane is one entry deep by default (`xbar_depth`), so the buffers hold
-  227,968 bits at 16x8 instead of 448,896.
+- Crossbar: per-pair crosspoint buffers with credits on both networks,
+  counted by the senders and returned as registered pulses, a reserved lane
+  for drain traffic with two request slots per pair, round-robin
+  arbitration, two cycles each way. A crosspoint keeps only the fields its
+  lane carries, and the normal lane is one entry deep by default
+  (`xbar_depth`), so the buffers hold 307,200 bits at 16x8.
+- Registered unit boundaries: every signal between two units leaves a flop
+  of the sender or enters a flop of the receiver with no logic in front of
+  it, and no path runs through a unit, so each unit is timed alone with its
+  own logic and one wire in any cycle that crosses a boundary.
 - L2 bank: 64 KiB, 16-way, write-back, write-allocate without fetch, byte
   dirty masks with partial lines, four data sub-banks with a write-retire
   buffer, 64 MSHRs with ordered target lists, writes acknowledged on joining a
