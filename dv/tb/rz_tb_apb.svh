@@ -3,6 +3,8 @@ class rz_tb_apb;
   virtual rz_tb_if vif;
   bit check_wait_states = 1'b1;
   int transfers;
+  longint done_cycle;
+  int last_waits;
 
   function new(virtual rz_tb_if vif);
     this.vif = vif;
@@ -51,6 +53,8 @@ class rz_tb_apb;
     rdata = vif.apb_rsp.prdata;
     slverr = vif.apb_rsp.pslverr;
     transfers++;
+    done_cycle = tb_cycle;
+    last_waits = waits;
 
     @(negedge vif.clk);
     idle();

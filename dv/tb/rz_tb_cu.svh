@@ -55,6 +55,19 @@ class rz_tb_cu;
   int gap;
   longint first_handshake = -1;
 
+  // Tags in turn, so a stray second response finds its tag still free
+  bit rotate_tags;
+  int last_tag = -1;
+
+  // Handshakes under a held valid
+  longint accepts;
+  longint stalls;
+  longint accepts_after_stall;
+  longint held_switches;
+  bit stalled;
+  bit valid_held;
+  int last_wf = -1;
+
   function new(virtual rz_tb_if vif, rz_tb_env env, int index);
     this.vif = vif;
     this.env = env;
@@ -66,10 +79,13 @@ class rz_tb_cu;
   endfunction
 
   function int alloc_tag();
-    int start = int'(rng_below(256));
+    int start = rotate_tags ? last_tag + 1 : int'(rng_below(256));
     for (int i = 0; i < 256; i++) begin
       int tag = (start + i) % 256;
-      if (!tag_busy[tag]) return tag;
+      if (!tag_busy[tag]) begin
+        last_tag = tag;
+        return tag;
+      end
     end
     return -1;
   endfunction
@@ -90,6 +106,7 @@ class rz_tb_cu;
             pending.delete(pick);
             driving.tag = tag;
             driving.req.tag = TagW'(tag);
+            driving.offer_cycle = env.cycle;
             tag_busy[tag] = 1'b1;
           end
         end
@@ -108,9 +125,24 @@ class rz_tb_cu;
   // Phase B: the request handshake at the coming rising edge
   function void sample_issue(longint cycle);
     rz_tb_txn t;
-    if (driving == null || !vif.cu_req_ready[index]) return;
+    if (driving == null) begin
+      valid_held = 1'b0;
+      stalled = 1'b0;
+      return;
+    end
+    if (!vif.cu_req_ready[index]) begin
+      stalls++;
+      stalled = 1'b1;
+      return;
+    end
     t = driving;
     driving = null;
+    accepts++;
+    if (stalled) accepts_after_stall++;
+    if (valid_held && t.wf != last_wf) held_switches++;
+    stalled = 1'b0;
+    valid_held = 1'b1;
+    last_wf = t.wf;
     t.issued = 1'b1;
     t.issue_cycle = cycle;
     inflight[t.tag] = t;
@@ -158,5 +190,7 @@ class rz_tb_cu;
     foreach (tag_busy[i]) tag_busy[i] = 1'b0;
     gap = 0;
     first_handshake = -1;
+    stalled = 1'b0;
+    valid_held = 1'b0;
   endfunction
 endclass

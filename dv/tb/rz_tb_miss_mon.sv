@@ -176,6 +176,7 @@ module rz_tb_bank_mon
 
   function automatic bit watched(rz_xreq_t req);
     if (cu_of(req.cu) != watch_cu) return 1'b0;
+    if (watch_reads && req.kind == RZ_XREQ_READ) return 1'b1;
     return req.kind == RZ_XREQ_DRAIN_DONE || watch_lines.exists(line_of(req));
   endfunction
 

@@ -88,6 +88,7 @@ package rz_tb_miss_pkg;
   } bank_event_t;
 
   int watch_cu = -1;
+  bit watch_reads;
   bit watch_lines[longint unsigned];
   bank_event_t watch_events[$];
 

@@ -163,6 +163,7 @@ class rz_tb_tests;
         if (!found) wg_dispatch(name, found);
         if (!found) evt_dispatch(name, found);
         if (!found) miss_dispatch(name, found);
+        if (!found) boundary_dispatch(name, found);
         if (!found) env.fail_now($sformatf("unknown test %s", name));
       end
     endcase
@@ -850,4 +851,5 @@ class rz_tb_tests;
 `include "rz_tb_wg.svh"
 `include "rz_tb_evt.svh"
 `include "rz_tb_miss.svh"
+`include "rz_tb_boundary.svh"
 endclass

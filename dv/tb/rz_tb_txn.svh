@@ -10,6 +10,7 @@ class rz_tb_txn;
   int expect_err = -1;
 
   longint submit_cycle;
+  longint offer_cycle = -1;
   longint issue_cycle;
   longint rsp_cycle;
   bit [LineW-1:0] rsp_data;
