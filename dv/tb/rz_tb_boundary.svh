@@ -286,9 +286,9 @@
   // A promoted acquire whose releaser Y keeps its normal lane to the flag's
   // bank full of its own load misses, which the bank refuses while its MSHRs
   // are busy with the other CUs' streams. Rounds take turns between Y's
-  // dirty lines all in the flag's bank, one of them a line whose own load is
-  // still refused (so its drain line must wait on the normal lane), and the
-  // lines spread over the banks.
+  // dirty lines all in the flag's bank, the same with one of them a line
+  // that Y loads right behind its release (so its drain line must follow the
+  // refused load on the normal lane), and the lines spread over the banks.
   task test_promo_drain_own_loads();
     int x = 0;
     int y = 1;
@@ -309,13 +309,13 @@
     promo_quiet_drivers();
     stream_stop = 0;
 
-    // Y streams loads. Every other CU but X streams loads and relaxed adds
-    // to new lines, so the bank's 64 MSHRs stay full and Y's loads are
-    // refused. Two CUs cannot fill 64 MSHRs with their 32 miss entries each,
-    // so there X streams too and both keep their lines on two sets of the
-    // bank, where the 32 ways run out instead.
+    // Y streams loads, and every CU but X and Y streams loads and relaxed
+    // adds to new lines, so the bank's 64 MSHRs stay full and Y's loads are
+    // refused. With two CUs Y streams alone and keeps its lines on one set
+    // of the bank, where its 32 misses find only 16 ways. X never streams,
+    // because its acquire would wait behind its own loads.
     for (int c = 0; c < NumCu; c++) begin
-      if (c == x && NumCu > 2) continue;
+      if (c == x) continue;
       for (int w = 4; w < ((c == y) ? 8 : 12); w++) begin
         fork
           automatic int cu = c;
@@ -325,7 +325,7 @@
             env.waves[cu][wf].max_outstanding = 8;
             while (!stream_stop) begin
               longint unsigned addr = bank_line(stream_base, bank,
-                                                (NumCu > 2) ? index : 32 * index + 5);
+                                                (NumCu > 2) ? index : 64 * index + 5);
               if (wf < 8) env.wave_op(cu, wf, make_load(addr, '1));
               else env.wave_op(cu, wf, make_atomic(RZ_AMO_ADD, RZ_ORD_RELAXED, RZ_SCOPE_AGENT,
                                                    addr, 1'b1, 1, 0));
@@ -345,6 +345,7 @@
       longint unsigned lines[$];
       longint unsigned load_line = 0;
       rz_tb_txn load;
+      rz_tb_txn flag_release;
       rz_tb_txn acquire;
       bit [31:0] promotions_before;
       bit [31:0] promotions_after;
@@ -356,7 +357,7 @@
       access(x, 0, relaxed_load(flag), 0);
       load_lines(x, 0, lines);
 
-      // X has not touched the line of Y's load, so the load misses the L2
+      // X has not touched L, so Y's load of it misses the L2
       if (kind == 1) begin
         load_line = bank_line(base, bank, 16 * round + 8);
         lines[0] = load_line;
@@ -377,22 +378,28 @@
       end
       rz_tb_miss_pkg::watch_events.delete();
 
-      // Y's load of a new line goes out first and is refused at the bank
+      // Y stores the lines, 8 bytes of a new line L in the second kind.
+      // There Y loads L once the release has its handshake, so the load
+      // waits behind the release in the lane and is still out when the drain
+      // snapshots L, which must then follow it on the normal lane.
       if (kind == 1) begin
+        longint unsigned word = load_line + 8 * rng_below(8);
+        env.wave_op(y, 0, make_store(word, word_mask(word, 8), place_word(word, rng64())));
+        for (int i = 1; i < lines.size(); i++) env.wave_op(y, 0, make_store(lines[i], '1, rng_line()));
+        flag_release = release_store(RZ_SCOPE_WG, flag, round + 1);
         load = make_load(load_line, '1);
+        fork
+          access(y, 0, flag_release, 0);
+        join_none
+        while (!flag_release.issued) env.wait_cycles(1);
         fork
           access(y, 1, load);
         join_none
-        start = env.cycle;
-        while (!load_refused(line_of(load_line)) && !load.done) begin
-          if (env.cycle - start > env.watchdog_cycles)
-            env.fail_now($sformatf("round %0d: Y's load of 0x%010h never reached bank %0d", round,
-                                   load_line, bank));
-          env.wait_cycles(1);
-        end
+        while (!flag_release.done) env.wait_cycles(1);
+      end else begin
+        store_lines(y, 0, lines);
+        access(y, 0, release_store(RZ_SCOPE_WG, flag, round + 1), 0);
       end
-      store_lines(y, 0, lines);
-      access(y, 0, release_store(RZ_SCOPE_WG, flag, round + 1), 0);
 
       reg_read("EVT_PROMOTIONS", promotions_before);
       acquire = acquire_load(RZ_SCOPE_WG, flag);
@@ -495,8 +502,22 @@
     end
 
     met = drain_cmd >= 0 && refusals > 0;
+    if (load_line != 0) begin
+      longint unsigned line = line_of(load_line);
+      $display("promo_drain_own_loads round %0d (%s): Y's load of L issued at %0d and answered at %0d, L written at %0d",
+               round, kind, load.issue_cycle, load.rsp_cycle,
+               written.exists(line) ? written[line] : -1);
+      met = met && drain_cmd < load.rsp_cycle;
+    end
     if (!met) $display("promo_drain_own_loads round %0d (%s): the case did not arise", round, kind);
     return met;
+  endfunction
+
+  // Operands are random 64-bit values, so a word never takes a value twice
+  // and the model can order every word's atomics from 16 CUs
+  function longint unsigned compare_for(longint unsigned word);
+    if (env.atomic_value.exists(word) && rng_pct(60)) return env.atomic_value[word];
+    return rng64();
   endfunction
 
   // Every CU keeps cu_req_valid_i high with requests of many wavefronts
@@ -544,10 +565,11 @@
                 t = make_store(hot, 64'hFF << (8 * rng_range(0, 7)), rng_line());
               end else if (pick < 80) begin
                 t = make_atomic(int'(rng_below(9)), RZ_ORD_RELAXED, RZ_SCOPE_AGENT, word, 1'b1,
-                                rng_below(4), rng_below(3));
+                                rng64(), compare_for(word));
               end else if (pick < 92) begin
                 t = make_atomic(RZ_AMO_ADD, rng_pct(50) ? RZ_ORD_ACQUIRE : RZ_ORD_ACQ_REL,
-                                rng_pct(50) ? RZ_SCOPE_AGENT : RZ_SCOPE_WG, word, 1'b1, 1, 0);
+                                rng_pct(50) ? RZ_SCOPE_AGENT : RZ_SCOPE_WG, word, 1'b1, rng64(),
+                                0);
               end else begin
                 t = make_fence(rng_pct(50) ? RZ_ORD_RELEASE : RZ_ORD_ACQUIRE,
                                rng_pct(50) ? RZ_SCOPE_AGENT : RZ_SCOPE_WG);
