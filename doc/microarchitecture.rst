@@ -99,9 +99,14 @@ boundary. The table gives the registered side of every channel.
      - ``cfg_wcb_high_water_o``, ``cfg_wcb_age_limit_o``
      - control block flops, and again in the L1 before use
 
-The CU request ready (``cu_req_ready_o``) also comes from a flop, and the
-control block decodes an APB access in its setup phase, so ``pready``,
-``prdata`` and ``pslverr`` in the access phase come from flops too. The top
+The CU request ready (``cu_req_ready_o``) also comes from a flop. While it
+is high the L1 takes the request offered in that cycle into a two-entry
+request buffer, so a request accepted in a cycle in which a fill takes the
+front end waits there. The control block decodes an APB access in its setup
+phase, so ``pready``, ``prdata`` and ``pslverr`` in the access phase come
+from flops too. An access phase whose setup phase the control block did not
+see (it fell into reset) is decoded then and answered one cycle later with
+one wait state, so the bus never hangs. The top
 still ANDs the block's readies with its own enable flop, as described under
 Units.
 
@@ -110,15 +115,20 @@ Credits
 
 Both networks count credits at the sender. The L1 keeps a counter for each
 bank and lane, and the bank keeps one for each CU and lane. A normal counter
-starts at ``xbar_depth`` and a reserved counter at one when reset ends. The
-sender takes a credit in the cycle it decides to send, which is the cycle
-it loads its output register, so it never spends a credit twice. The
-crossbar returns a credit as a one-cycle pulse from a flop, one pulse per
-credit. On the request network the pulse for (CU, bank, lane) comes the cycle
-after the bank reports the flit's commit. On the response network the pulse
-for (bank, CU, lane) comes the cycle after the L1's output register takes
-the flit from its crosspoint. The receiver of a pulse registers it and adds
-it to its counter one cycle later. Each (CU, bank) pair sees at most one
+starts at ``xbar_depth`` when reset ends. The reserved request lane has two
+slots per (CU, bank) pair (``XreqReservedDepth`` in ``rz_pkg``), so the L1's
+reserved counters start at two, and the reserved response lane has one slot,
+so the bank's reserved counters start at one. The sender takes a credit in
+the cycle it decides to send, which is the cycle it loads its output
+register, so it never spends a credit twice. The crossbar returns a credit
+as a one-cycle pulse from a flop, one pulse per credit. On the request
+network the pulse for (CU, bank, lane) comes the cycle after the bank
+reports the flit's commit. On the response network the pulse for (bank, CU,
+lane) comes the cycle after the crossbar's output register for that L1 takes
+the flit from its crosspoint. The receiver of a pulse registers it, and the
+registered pulse counts as a credit at once: a sender may send when its
+counter or its registered pulse holds a credit, and the pulse is added to
+the counter in the same cycle. Each (CU, bank) pair sees at most one
 request credit and one response credit per cycle, because a bank commits
 one flit per cycle and an L1 takes one response per cycle.
 
@@ -127,11 +137,16 @@ the sender's output register, the wire or the crosspoint buffer, or a
 credit on its way back. A reset clears all of them together, because the
 block has one reset.
 
-The credit loop of a one-entry normal lane at 16x8 is longer than before the
+The credit loop of a one-entry normal lane is longer than before the
 boundary registers. A flit leaves the L1's output register, is written into
 its crosspoint, offered, taken into the bank, decided in D and reported in
 the outcome register, and then its credit is registered twice on the way
-back before the L1 can pick that bank and lane again.
+back before the L1 can pick that bank and lane again, about nine cycles in
+all. That is why the reserved request lane has two slots. A releasing CU
+whose 16 dirty lines all map to the flag's bank then has three slots to
+that bank (two reserved, one normal) instead of two, which keeps a promoted
+acquire inside 48 cycles plus 4 per dirty line. Two normal entries would do
+the same, at about twice the buffer bits.
 
 Bank request input
 ~~~~~~~~~~~~~~~~~~
@@ -140,17 +155,21 @@ The bank's ready is a flop. While it is high, the bank takes any flit offered
 in that cycle, so the crossbar never waits on logic in the bank. The bank
 holds taken flits in a two-entry input buffer in front of T and lowers the
 ready for the next cycle when the buffer could be full after this cycle.
-T takes the older buffered flit, or the offered flit straight from the port
-when the buffer is empty, so an idle bank adds no cycle. The buffered flits
+T takes a buffered reserved-lane flit first, then the older buffered
+normal flit, or the offered flit straight from the port when the buffer is
+empty, so an idle bank adds no cycle. A reserved head can meet at most two
+buffered normal flits and one normal flit standing in the crossbar's offer
+register, so it reaches T after at most three free T cycles of normal
+traffic ahead of it, against one before the input buffer. The buffered flits
 are in the bank pipeline as far as the crossbar is concerned: their (CU,
 lane) stays busy until its outcome, and a flit that cannot commit is
 reported with retry and offered again, as before. A buffered flit keeps its
 place behind the fill replays and the walk, and a reserved-lane flit may go
 to T ahead of a normal one in the buffer.
 
-The outcome register delays the outcome by one cycle. The crossbar still pops
-a committed head and returns its credit from the outcome, and still offers a
-retried head again after it.
+The outcome leaves flops of the bank's M stage, in the same cycle as before
+the input buffer. The crossbar still pops a committed head and returns its
+credit from the outcome, and still offers a retried head again after it.
 
 Bank response output
 ~~~~~~~~~~~~~~~~~~~~
@@ -159,8 +178,9 @@ The response queue and the detector's drain commands compete for one output
 register. The bank loads the register with a response whose CU has a normal
 credit in the bank's counter, or with a drain command whose CU has a reserved
 credit, and takes that credit at the load. Drain commands go first. The
-register is free again the cycle after it was sent, because the crossbar
-always takes a flit sent with a credit.
+register can load again in the cycle its flit is on the wire, because the
+crossbar always takes a flit sent with a credit, so a bank sends one
+response per cycle back to back.
 
 Memory port handshakes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -172,6 +192,15 @@ each of the two channels and arbitrates between the two banks from the
 buffers. The bank drives its read request and its write-back head from flops,
 so the MSHR's read queue and the write-back queue each get an output register
 in the bank. Fill beats leave the port's R register, valid included.
+
+A write-back in the port's buffer of its bank counts as handed over. A read
+is compared with that buffer as well as with the queue and the
+outstanding-write table, so a refetch of an evicted dirty line never
+overtakes its write-back while the write-back waits for the queue. A drain
+covers every write-back in the bank's buffer at the port. The bank raises
+``mem_drain_req_o`` only once every write-back that was in the bank when the
+walk's last visit settled, its write-back output register included, has
+been handed over, so every write-back the walk made is covered.
 
 L1 to crossbar
 --------------
@@ -259,13 +288,13 @@ Bank to memory port
    * - ``drain``
      - request and done pulses
      - ``drain_done`` pulses once every write-back the bank handed over before
-       ``drain_req`` has its B response. A bank has one drain outstanding at a
-       time.
+       ``drain_req``, or in the same cycle, has its B response. A bank has one
+       drain outstanding at a time.
 
 The memory port gives every MSHR its own read ID, ``{bank within port, mshr}``,
 and writes back on one ID per bank, ``{bank within port, 6'd0}``. A read of a
-line is not sent while a write-back of the same line is queued or waiting for
-its B response.
+line is not sent while a write-back of the same line waits in the port's
+input buffer, is queued, or is waiting for its B response.
 
 L1 data cache
 -------------
@@ -277,6 +306,17 @@ or writes the data RAM. Stage 2 answers the CU, which is why the CU never sees
 more than one response per cycle. A store hit is a read-merge-write on the
 maskless data RAM, so every store takes a second pipeline slot.
 
+CU requests come in through a two-entry buffer behind the ready flop. The
+ready falls for the next cycle when the buffer could be full after this one,
+counting a request in every cycle in which the ready is high, so it never
+looks at the valid. An idle front end takes the offered request straight
+into stage 0, and a load hit still takes three cycles. A request that meets
+fill work in the front end waits in the buffer. Responses and the two WCB
+thresholds are registered before any use, so a response reaches the front
+end one cycle after it arrives. The tag RAMs have a write address of their
+own, which only fill work drives, so the CU request reaches the tag read
+address but never a tag write or the victim choice.
+
 A fill writes its victim way whether or not it may install, and the loads
 waiting on it re-read that way back to back before anything else enters. So a
 no-install entry still answers its own loads, and a later store can never
@@ -285,9 +325,31 @@ bank acknowledges it, and its index is the write's ``id``. The drain engine
 therefore only has to wait for the entries it marked at the snapshot.
 
 Each bank has an ordered normal queue and a drain queue in the L1, and one
-bank with a credit is picked round-robin each cycle. A normal-lane request for
-a line whose drain write is on the reserved lane waits for that write's
-acknowledgment, so a line is never in flight on both lanes.
+bank whose head has a credit is picked round-robin each cycle. The pick
+takes the credit from the L1's counter for that bank and lane and goes into
+a pick register, and the next cycle reads the flit from the WCB line or the
+miss entry into the output register. A picked WCB line is closed and the
+miss fields the flit carries do not change while it is out, so the read can
+wait a cycle. The fence step and its order can change, so they are taken at
+the pick. A returned credit sits in its register for one cycle, where it
+already counts, and is added to the counter at the end of that cycle. A
+normal-lane request for a line whose drain write is on the reserved lane
+waits for that write's acknowledgment, so a line is never in flight on both
+lanes.
+
+The WCB's drain pick and the miss table's pick of a waiting entry come from
+registers too. Each is worked out a cycle ahead twice, once over every
+candidate and once without the one in the pick register, and whether that
+one was closed or taken in this cycle chooses between them. So a line or an
+entry can still be handed on every cycle. A registered WCB pick that another
+request closed meanwhile is dropped for a cycle. The aged flags are set a
+cycle ahead, which keeps the age limit exact.
+
+The boundary registers cost a miss two cycles in the L1, one for the output
+register and one for the response register. A miss that hits in the L2 spends
+seven cycles in the L1 (``make test-l1``, test ``latency``). The credit loop
+of a bank and lane gains the output register and the credit register, also
+two cycles.
 
 Lines given up for the age limit or the high-water mark take the reserved
 lane for a reason. On the normal lane they would queue behind the CU's loads
@@ -318,25 +380,38 @@ Crossbar
 --------
 
 Every (CU, bank) pair has a crosspoint at the bank side with an ``rz_fifo`` of
-``xbar_depth`` entries for the normal lane and a one-entry slot for the
-reserved lane. The crossbar keeps no credit counters. It registers a return
-pulse for each commit and each pop of its response crosspoints, and the
-senders count (see Credits above). Each bank has two round-robin arbiters (reserved first) and an offer
+``xbar_depth`` entries for the normal lane and one of ``XreqReservedDepth``
+(two) entries for the reserved lane. Every (bank, CU) pair has a crosspoint
+at the L1 side with ``xbar_depth`` normal entries and a one-entry reserved
+slot. Each bank has two round-robin arbiters (reserved first) and an offer
 register, and each (CU, lane) has a busy bit from the offer until its done.
 The response network mirrors this with one output register per L1. Each
 direction takes exactly two cycles.
 
+The crossbar keeps no credit counters. Each crosspoint has a pulse flop per
+lane that is set in the cycle after the crosspoint pops its head, and that
+flop drives the credit return port with no gate after it. A request head is
+popped when the bank reports its commit, and a response head when the
+crossbar's output register for that L1 takes it, so the response pulse goes
+out in the same cycle as the flit it frees. Assertions in every crosspoint
+check that no push finds its lane full, which is where a sender that sends
+without a credit is caught, and that the flits a lane has taken and not yet
+returned are exactly the flits it holds plus the pulse going out, never more
+than the lane's slots.
+
 A crosspoint keeps only the fields its lane carries. The crossbar fills in
 ``cu`` and ``bank`` itself, so no buffer holds them. A normal request entry
 keeps every other field, because a write needs its line and mask and an
-atomic its byte address, operands and order. The reserved request slot keeps
+atomic its byte address, operands and order. A reserved request entry keeps
 a drain-done bit, ``id``, the line address, ``mask`` and ``data``, and the
 head is rebuilt with the other fields zero. A normal response entry keeps
 ``kind``, ``id``, ``data``, ``err`` and ``inval``. The reserved response slot
 is only a valid bit, because a drain command carries nothing but its kind.
 Assertions at every push check that the slot keeps every field the sender
-set. The table counts payload bits only. Valid bits, FIFO counters, credits,
-the offer registers and the output registers come on top.
+set. The table counts payload bits only. Valid bits, FIFO counters, the
+pulse flops, the offer registers and the output registers come on top, and
+the whole crossbar holds 323,240 flops at 16x8 (counted with Yosys ``stat``
+on one bank column and one CU row).
 
 .. list-table::
    :header-rows: 1
@@ -351,8 +426,8 @@ the offer registers and the output registers come on top.
      - 81,536
    * - Request, reserved lane
      - 619
-     - 1
-     - 79,232
+     - 2
+     - 158,464
    * - Response, normal lane
      - 525
      - ``xbar_depth``
@@ -364,27 +439,106 @@ the offer registers and the output registers come on top.
    * - Total
      -
      -
-     - 227,968
+     - 307,200
 
 The normal request entry is not packed further. Reads, fences and atomics
 leave most of the line unused, so their order, scope and operation fields
-could share it with the write data, but that saves only 16 bits per entry and
-puts a mux on the L1's flit, which is not driven from flops.
+could share it with the write data, but that would save only 16 bits per
+entry (2,048 bits at 16x8).
+
+Parts and timing
+~~~~~~~~~~~~~~~~
+
+All of the crossbar's flops and nearly all of its logic sit in its parts, the
+bank columns (``rz_xbar_req_bank``) and the CU rows (``rz_xbar_rsp_cu``), so
+that each part can be placed and timed alone. The glue (``rz_xbar``,
+``rz_xbar_req_net`` and ``rz_xbar_rsp_net``) holds no flops. It decodes each
+sender's bank or CU and lane into one push bit per crosspoint and lane, and
+reorders the pulse wires from column order into CU order and from row order
+into bank order. The inputs are driven from flops of the L1s and the banks,
+so the decode is the only logic in front of a part. No path runs from an
+input of the crossbar to an output in one cycle (checked with Yosys on the
+2x1 and 4x2 builds, by following every output back through gates to the
+flops).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal between a part and the glue
+     - Direction
+     - Side of the part
+   * - ``push_normal_i``, ``push_reserved_i`` of both parts
+     - glue to part
+     - logic (the send decode) in the glue, then the write enables of the
+       crosspoints in the part
+   * - ``push_flit_i`` of both parts
+     - glue to part
+     - wire from the crossbar's input, into the crosspoint storage
+   * - ``req_ready_i``, ``done_valid_i``, ``done_cu_i``, ``done_lane_i``,
+       ``done_retry_i`` of a column
+     - glue to part
+     - wire from the crossbar's input, into logic
+   * - ``req_valid_o``, ``req_o``, ``req_lane_o`` of a column
+     - part to glue
+     - offer register
+   * - ``rsp_valid_o``, ``rsp_o`` of a row
+     - part to glue
+     - output register
+   * - ``credit_normal_o``, ``credit_reserved_o`` of both parts
+     - part to glue
+     - pulse flops of the crosspoints
+
+Credit loop and throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A bank must report done no earlier than the cycle after it accepts a flit. A
-given (CU, lane) can be offered again two cycles after its done, and with one
-entry per lane it can send its next flit only after that done has returned
-the credit. A build with very few CUs per bank cannot fill its banks (2 CUs
-and 1 bank reach 0.4 flits per cycle at any depth). With 16 CUs and 8 banks
-every bank accepts one flit per cycle at ``xbar_depth`` 1 (``make
-test-xbar``, test ``throughput``).
+given (CU, lane) can be offered again two cycles after the crossbar sees its
+done. The credit pulse goes out one cycle after the done, and the L1 can
+have the next flit on the wire two cycles after the pulse (its pulse
+register and its output register), which is offered two cycles later. With
+the bank's done three cycles after it takes a flit, a one-entry lane
+therefore carries one flit every eight cycles. A one-entry response lane
+carries one flit every four cycles: crosspoint, output register with the
+pulse, the bank's pulse register and its output register.
 
-One normal entry also slows a long drain into a single bank a little, because
-the CU then has at most two drain lines in flight to that bank (the reserved
-slot and the normal entry) instead of three. A promoted acquire with
-16 dirty lines in the flag's bank takes 87 cycles at ``xbar_depth`` 1 against
-79 at 2, well inside its limit of 112 (``make test-top``, test
-``promo_latency``).
+The unit testbench (``make test-xbar``, test ``throughput``) models exactly
+these delays: every bank reports done three cycles after it takes a flit,
+takes every offer, and spends a returned credit two cycles after its pulse,
+and so does every L1. The CUs send every cycle, each to a random bank with a
+credit, and every bank sends to CU 0 every cycle it has a credit. The floors
+follow from the two loops, capped at one flit per cycle. The delays can be
+changed with ``+done_latency`` and ``+sender_delay``, and at 16x8 both depths
+still give 1.000 on both networks with a done after two or three cycles and
+a sender delay of three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Accepted flits per bank per cycle (worst bank)
+     - Responses into one L1 per cycle
+   * - 16x8, ``xbar_depth`` 1
+     - 1.000
+     - 1.000
+   * - 16x8, ``xbar_depth`` 2
+     - 1.000
+     - 1.000
+   * - 4x2, ``xbar_depth`` 4
+     - 0.800
+     - 1.000
+   * - 2x1, ``xbar_depth`` 1
+     - 0.250
+     - 0.250
+
+The small builds have too few pairs to fill a bank. At 4x2 a (CU, lane) is
+offered at most once every five cycles whatever the depth, so four CUs give
+0.8, and at 2x1 each of the two CUs has one flit every eight cycles.
+
+A long drain into a single bank has three lines in flight at ``xbar_depth``
+1, two on the reserved lane and one on the normal lane (see Credits above).
+The ``promo_latency`` figures (87 cycles at ``xbar_depth`` 1 and 79 at 2 for
+16 dirty lines in the flag's bank) were measured before the boundary
+registers and the second reserved entry, and have not been measured since.
 
 L2 bank
 -------
@@ -507,6 +661,60 @@ With two slots per line the pipeline has room to spare, and the 64 MSHRs
 become the limit. About 61 of them are not held for owed CUs, and over a
 lifetime of 214 cycles they give 0.28 lines per cycle.
 
+Boundary registers
+~~~~~~~~~~~~~~~~~~
+
+Crossbar flits enter through the input buffer (``rz_l2_req_input``), whose
+ready flop and two entries are described under Bank request input above.
+T asks the buffer for a flit in every cycle it is free of replays and walk
+visits, and the buffer hands over its head or lets the offered flit pass
+straight through. The outcome comes from a valid flop of its own in the M
+stage, beside the CU, lane and retry flops that were there already.
+
+Responses leave through ``rz_l2_rsp_port``. It registers the crossbar's
+credit pulses, keeps a counter per CU for the normal lane (reset to
+``xbar_depth``) and a bit per CU for the reserved lane, and tells the
+response queue which CUs have a normal credit. A normal credit is taken off
+its counter in the cycle its response sits in the output register, so that
+the counters do not wait for the queue's pick, and a CU has a credit when its
+counter and its registered pulse add up to more than the response in the
+register. A drain command with a reserved credit wins the output register,
+and otherwise the queue's pick is loaded. The output register is not counted in the queue's
+eight entries or its limit of four per CU, because it sends in the cycle
+after every load.
+
+The MSHR keeps the oldest memory read in a head register, which an
+allocation enters directly when no read is queued. The hold against a
+write-back of the same line is checked between that register and the
+output register, and the write-back queue's output register is one of the
+places checked. The write-back queue keeps its four entries and adds the
+output register as a fifth slot, which the write-back room check and the
+walk's handover count include. The walk raises the drain request from a
+flop in the first cycle of its drain, as before, and the detector's three
+event pulses are registered once more in the bank.
+
+The table gives what each register adds to a path. A cycle counts from one
+clock edge to the next.
+
+===============================================  ==================
+Path                                             Cycles added
+===============================================  ==================
+L2 read hit, offered flit to response flit       1 (6 in all)
+outcome of a flit                                0
+response credit loop, at the bank                2 (register, pulse)
+request credit loop, at the bank                 0
+memory read, allocation to ``mem_rd_valid_o``    1
+write-back, A stage to ``mem_wb_valid_o``        1
+drain request                                    0
+detector events                                  1
+===============================================  ==================
+
+A buffered flit waits only while T is taken by replays, walk visits or a
+held access, so the figures hold for an idle bank. With one normal credit
+per CU (``xbar_depth`` 1) the bank can load a response for a CU again four
+cycles after the last one, when the crossbar's output register for that L1
+takes each flit in the cycle after it is written.
+
 L2 data array
 -------------
 
@@ -582,19 +790,42 @@ whose fill is still to be merged.
 Memory port
 -----------
 
-Reads go out on one ID per MSHR, and each R beat is registered and steered
-back by its ID. Write-backs pass through an in-order queue whose data sits in
-an ``rz_ram_1r1w``, and each waits afterwards in a 128-entry outstanding-write
-table until its B response. The W burst of a write-back starts only after its
-AW.
+Each bank has two input buffers at the port (``rz_mem_in_buf``), one for
+reads and one for write-backs, of two entries each. A buffer's ready is a
+flop. While it is high the buffer takes whatever the bank offers, and the
+ready drops for the next cycle when both entries will be in use. One
+round-robin arbiter per channel picks between the heads of the two banks'
+buffers, so at most one read enters the check stage and one write-back enters
+the queue per cycle. The buffers add one cycle to a read and to a write-back,
+which is small against the memory latency, and with both banks streaming a
+port still reaches 0.5 lines per cycle for reads and for writes (``make
+test-mem``, tests ``bw_read`` and ``bw_write``).
 
-Every read is compared with the table. A read that matches a write-back is
-parked in one of four slots until exactly the write-backs it matched have
-their B responses, and later reads pass it. The compare uses the low 24
-line-address bits, so two lines 1 GiB apart may hold a read longer than needed
-but never out of order. A drain completes one cycle after the last B it needs,
-and a write-back handed over in the same cycle as the drain request is
-covered.
+Reads go out on one ID per MSHR. Each R beat is registered, and the valid of
+its bank is decoded from the ID on the way into its own flop, so fill beats
+leave the port from flops. Write-backs pass through an in-order queue whose
+data sits in an ``rz_ram_1r1w``, and each waits afterwards in a 128-entry
+outstanding-write table until its B response. A write-back takes its table
+slot when it leaves its input buffer for the queue. The W burst of a
+write-back starts only after its AW.
+
+Every read is compared with the table in the check stage. A read that matches
+a write-back is parked in one of four slots until exactly the write-backs it
+matched have their B responses, and later reads pass it. A write-back that is
+still in an input buffer has no slot yet, so a read whose line matches any
+buffered write-back stays at the head of its own buffer until that
+write-back has moved into the queue. It then finds the slot in the check
+stage and parks. For example, while AWREADY is held low the queue is full,
+and a bank that hands over a write-back of line L and a read of L in the same
+cycle keeps both in its buffers. The read leaves only after the write-back
+has its slot, and goes out on AR after L's B response. The compares use the
+low 24 line-address bits, so two lines 1 GiB apart may hold a read longer
+than needed but never out of order.
+
+A drain counts the write-backs of its bank in the table and in the bank's
+input buffer after the cycle of the request, which includes a write-back
+handed over in that cycle. B responses come back in order per bank, so the
+drain waits for that many of them and completes one cycle after the last.
 
 Walk engine and system scope
 ----------------------------
