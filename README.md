@@ -253,12 +253,6 @@ routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
   no data or model error. The likely reason is that the bank's MSHRs now
   turn over faster, so the releaser's load is no longer refused when its
   line is given up, but that has not been checked.
-- `reset_apb_edge2` and `reset_apb_in_reset` (an APB read whose setup phase
-  falls into the reset, and one whose access phase meets `rst_ni`) are
-  marked known. The control block of this tree decodes only a setup phase
-  it saw after reset, and its own zero-wait assertion stops the run when
-  such a transfer needs a wait state. The registered control block is to
-  answer both with one wait state.
 - `promo_drain_mshr_full` runs at 4x2 with 400 cycles of memory latency.
   With one-entry crosspoints and the faster fill path, three streaming CUs
   kept at most 63 of the bank's 64 MSHRs busy at 200 cycles.
