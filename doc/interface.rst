@@ -256,6 +256,12 @@ any number of wavefronts, and each wavefront is a thread of requests.
 * The request holds its fields while ``cu_req_valid_i`` is high and
   ``cu_req_ready_o`` is low.
 
+``cu_req_ready_o`` comes from a flop, so it never depends on
+``cu_req_valid_i`` or ``cu_req_i`` in the same cycle. A request is taken at
+every edge at which both are high. The ready can be low in a cycle in which
+the L1 has room, so a CU must not rely on a request being taken in the cycle
+it is first offered.
+
 Between those points a wavefront may have many loads, stores and atomics
 outstanding, and the block may complete them in any order.
 
@@ -319,6 +325,27 @@ promotes the synchronization: Y's WCB is drained, X's L1 is invalidated, and
 only then does X's acquire complete. The same holds for an acquire fence that
 follows a relaxed atomic read of such a value. Software sees only the result:
 a cross-CU wg release and acquire synchronize as if both had agent scope.
+
+Latency
+~~~~~~~
+
+With no other traffic the block keeps these bounds, counted from the
+request's handshake to its response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Bound
+   * - load that misses the L1 and hits the L2
+     - 20 cycles
+   * - acquire that is promoted
+     - 48 cycles plus 4 for each dirty line in the releaser's WCB
+   * - acquire that needs no promotion
+     - no more than a relaxed atomic to the same bank
+
+In the default build, uniform random L2 hits from all 16 CUs reach at least
+85% of eight line accesses per cycle.
 
 Memory model
 ------------
@@ -468,10 +495,12 @@ codes of OKAY, SLVERR and DECERR and never sends exclusive accesses.
 APB4 control port
 -----------------
 
-The APB4 slave has a 12-bit address, 32-bit data and no wait states. It
-decodes a transfer in its setup phase, so a read returns the register as it
-was in the setup phase, and a write takes effect at the edge that ends the
-access phase. ``PSTRB`` selects the bytes a write changes. A write with ``PPROT[0]`` low
+The APB4 slave has a 12-bit address and 32-bit data, and it answers every
+transfer with no wait states, except one that started before the end of a
+reset (see Reset). It decodes a transfer in its setup phase, so a read
+returns the register as it was in the setup phase, and a write takes effect
+at the edge that ends the access phase. ``PSTRB`` selects the bytes a write
+changes. A write with ``PPROT[0]`` low
 (unprivileged) is refused with ``PSLVERR`` and changes nothing, and a read is
 allowed at any ``PPROT``. An unmapped or misaligned offset answers
 ``PSLVERR``, reads zero and changes nothing. A write to a read-only register
@@ -654,6 +683,13 @@ edge 1, the internal reset releases at edge 2 and every port may raise its
 ready after edge 3. The first transfer on a CU request port, an AXI response
 channel or the APB port can complete at edge 4. AXI request channels start
 only when traffic needs them.
+
+The APB master need not be reset with the block. A transfer whose setup
+phase is sampled at edge 2, or which is in its access phase when
+``rst_ni`` is asserted, is not lost. ``PREADY`` stays low until edge 4, and
+the transfer completes there against the registers as they are after the
+reset. For example, a read whose setup phase is sampled at edge 2 ends at
+edge 4 after one wait state and returns the reset value.
 
 A reset in mid-traffic abandons every outstanding request without a
 response, loses the contents of the L1s, the WCBs and dirty L2 lines, and
