@@ -89,21 +89,21 @@ CI, and the reference model's search figure from a run of
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L1 miss that hits in the L2, no other traffic, 2x1 and 4x2 | at most 20 cycles | 13 cycles | `make test-top`, test `latency` |
+| L1 miss that hits in the L2, no other traffic, 2x1 and 4x2 | at most 20 cycles | 16 cycles (13 before the registered unit boundaries) | `make test-top`, test `latency` |
 | L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.4% (7.95 per cycle) | `make test-top`, test `l2_hit_random` |
-| same with 30% stores | at least 85% | 98.0% (7.84 per cycle) | `make test-top`, test `l2_hit_random` |
-| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 93.9%, and 90.9% with 30% stores | `make test-top`, test `dr11_throughput` |
-| Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 87 cycles | `make test-top`, test `promo_latency` |
-| same, spread over all eight banks, 16x8 | at most 112 cycles | 51 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 25, 36 and 59 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 32 to 50 cycles over four rounds, 50 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
-| Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | at most 86 cycles (7 rounds), and at most 162 cycles when the line was still in the WCB at the drain (8 rounds) | `make test-top`, test `promo_drain_normal_lane` |
-| Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 14 against 14 cycles | `make test-top`, test `promo_acquire_latency` |
-| Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 29 against 21 cycles | `make test-top`, test `promo_acquire_latency` |
-| Read misses from all 16 CUs over 16 MiB, 200 cycles of memory latency, 16x8: AXI R channel busy, per port | full (one beat per cycle) | 94.3% to 96.9%, 1.91 lines per cycle in all | `make test-top`, test `miss_stream_reads` |
-| same, per bank: MSHRs in flight, MSHR lifetime, lines per cycle | reported only | 56.0 to 59.3, 239 to 243 cycles (232 to 236 of them in memory), 0.234 to 0.244 | `make test-top`, test `miss_stream_reads` |
-| same with 30% stores: R channel busy, W channel busy, per port | reported only | 93.7% to 96.3%, 22.6% to 23.4% | `make test-top`, test `miss_stream_stores` |
-| same, all 16 CUs into one bank: R channel of its port, MSHRs in flight, lines per cycle | reported only | 52.8%, 60.5, 0.264 | `make test-top`, test `miss_stream_one_bank` |
+| same with 30% stores | at least 85% | 94.8% (7.59 per cycle) | `make test-top`, test `l2_hit_random` |
+| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 91.1%, and 87.1% with 30% stores | `make test-top`, test `dr11_throughput` |
+| Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 106 cycles | `make test-top`, test `promo_latency` |
+| same, spread over all eight banks, 16x8 | at most 112 cycles | 61 cycles | `make test-top`, test `promo_latency` |
+| Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 31, 46 and 74 cycles | `make test-top`, test `promo_latency` |
+| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 37 to 47 cycles over four rounds, 49 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
+| Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | at most 76 cycles (7 rounds), and at most 79 cycles when the line was still in the WCB at the drain (8 rounds) | `make test-top`, test `promo_drain_normal_lane` |
+| Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 17 against 17 cycles | `make test-top`, test `promo_acquire_latency` |
+| Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 36 against 24 cycles | `make test-top`, test `promo_acquire_latency` |
+| Read misses from all 16 CUs over 16 MiB, 200 cycles of memory latency, 16x8: AXI R channel busy, per port | full (one beat per cycle) | 93.3% to 95.3%, 1.88 lines per cycle in all | `make test-top`, test `miss_stream_reads` |
+| same, per bank: MSHRs in flight, MSHR lifetime, lines per cycle | reported only | 53.8 to 59.5, 239 to 244 cycles (232 to 236 of them in memory), 0.226 to 0.244 | `make test-top`, test `miss_stream_reads` |
+| same with 30% stores: R channel busy, W channel busy, per port | reported only | 93.8% to 96.4%, 21.8% to 23.8% | `make test-top`, test `miss_stream_stores` |
+| same, all 16 CUs into one bank: R channel of its port, MSHRs in flight, lines per cycle | reported only | 52.5%, 60.7, 0.262 | `make test-top`, test `miss_stream_one_bank` |
 | Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.277, and 0.280 with 30% stores (0.181 and 0.190 before fill beats left the pipeline) | `make test-l2`, test `miss_stream` |
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
 | Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 244 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
@@ -113,7 +113,7 @@ CI, and the reference model's search figure from a run of
 | Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 2,105 and 6,322 cycles | `make test-top`, test `maint_traffic` |
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8, one-entry normal lane | one | 1.000 | `make test-xbar`, test `throughput` |
-| Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 227,968, against 448,896 with full flits and two normal entries | counted from the RTL, and checked with Yosys `stat` (244,136 flops in `rz_xbar` against 466,088) |
+| Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 307,200 with one normal and two reserved request entries per pair, against 448,896 with full flits and two entries in each lane | counted from the RTL, and checked with Yosys `stat` on one bank column and one CU row (323,240 flops in all) |
 | RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,489 of 2,490 lines and 934 of 936 branches in all, every module at 100% but `rz_l1_miss` (99.2% of lines, 98.6% of branches) and `rz_l2_walk` (98.1% of branches), with 11 exclusion rules, each with its reason in `dv/cov/exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 65 of 66 hit, one listed as known (see Known issues) | `make coverage` |
 | Formal property sets | pass | 5 of 5: crossbar unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
