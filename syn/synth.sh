@@ -1,78 +1,37 @@
 #!/usr/bin/env bash
-# Synthesize one unit on ASAP7 and time it placed at 400 MHz: syn/synth.sh <unit> <output dir> [part...]
+# Synthesize one unit on ASAP7 and time it placed at 400 MHz: syn/synth.sh <unit> <output dir>
 set -euo pipefail
 unit=$1
 out=$2
-shift 2
-parts="$*"
+root=$(cd "$(dirname "$0")/.." && pwd)
+rz_limit=${SYN_TIMEOUT:-3000}
+source "$root/syn/flow.sh"
+parts=${SYN_PARTS-${rz_unit_parts[$unit]:-}}
+big_parts=${SYN_BIG_PARTS-${rz_unit_big_parts[$unit]:-}}
 parallel=${SYN_JOBS:-2}
 yosys_cap=${SYN_YOSYS_GB:-4}
-limit=${SYN_TIMEOUT:-3000}
 openroad_cap=${SYN_OPENROAD_GB:-4}
 big_lock=${SYN_BIG_LOCK:-}
-big_parts=${SYN_BIG_PARTS:-}
-root=$(cd "$(dirname "$0")/.." && pwd)
-platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
-nldm=$platform/lib/NLDM
-# ABC hangs when TERM is unset or dumb, or when TMPDIR is a long path
-export TMPDIR=/tmp
-export TERM=xterm
+
+# Parts timed in runs of their own, with the unit's glue timed around their
+# budgets. The whole crossbar is over a million cells, more than one
+# OpenROAD run here can buffer and place.
+declare -A unit_timed_parts=(
+  [rz_xbar]="rz_xbar_req_bank rz_xbar_rsp_cu"
+)
+timed_parts=${SYN_TIMED_PARTS-${unit_timed_parts[$unit]:-}}
+
 mkdir -p "$out"
 cd "$root"
-
-# Slow corner, RVT
-libs=""
-for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-    SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
-  src=$nldm/asap7sc7p5t_$name.lib
-  if [ -f "$src.gz" ]; then
-    gunzip -c "$src.gz" > "$out/$name.lib"
-  else
-    cp "$src" "$out/$name.lib"
-  fi
-  libs="$libs $out/$name.lib"
-done
-seq_lib=$out/SEQ_RVT_SS_nldm_220123.lib
-
-# Tool runs are timed, with their peak memory, one line a run in usage.txt.
-# The time limit counts tool time, not the wait for the lock.
 : > "$out/usage.txt"
-run() {
-  local step=$1
-  shift
-  (( SECONDS < limit )) || { echo "$step: out of time"; return 1; }
-  /usr/bin/time -f "$step %e %M" -a -o "$out/usage.txt" "$@"
-}
-
-# slang names every instance's module after its path, so identical instances
-# get modules of their own. The parts below are synthesized once, from their
-# first instance, and every instance is linked to that netlist.
+rz_libs
 read_rtl="read_slang -f $root/rtl/rz_scc.f --top $unit --best-effort-hierarchy; hierarchy -top $unit"
-run modules yosys -q -p "$read_rtl; tee -q -o $out/modules.txt ls" > /dev/null
-declare -A part_first
-part_map=""
-for part in $parts; do
-  modules=$(awk -v prefix="$part" 'index($1, prefix "$") == 1 { print $1 }' "$out/modules.txt" | sort -V)
-  [ -n "$modules" ] || { echo "no instance of $part in $unit"; exit 1; }
-  first=$(head -n 1 <<< "$modules")
-  part_first[$part]=$first
-  part_map="$part_map rename $first $part; blackbox $part;"
-  for module in $modules; do
-    part_map="$part_map chtype -map $module $part;"
-  done
-done
-
-# Large RAMs
-run rams yosys -q -l "$out/rams.log" -p "$read_rtl; proc; memory_collect; tee -q -o $out/rams.txt dump rz_ram_*/t:\$mem_v2" > /dev/null
-awk '/^module / { module = substr($2, 2) }
-     /parameter .WIDTH / { width = $3 }
-     /parameter .SIZE / { size = $3; if (size * width > 4096) print module, size, width }' \
-  "$out/rams.txt" > "$out/macros.txt"
+rz_find_parts $parts $big_parts
+rz_find_rams
+ram_types=$(rz_ram_types rz_macro_)
 
 # Each large RAM becomes a black box cell with the timing of the platform
 # fakeram macros (clock to output 218 ps, setup and hold 50 ps).
-bb_modules=""
-bb_types=""
 index=0
 {
   echo "library (rz_ram_blackbox) {"
@@ -91,8 +50,6 @@ index=0
   while read -r module size width; do
     cell=rz_macro_$index
     index=$((index + 1))
-    bb_modules="$bb_modules $module"
-    bb_types="$bb_types chtype -map $module $cell;"
     abits=1
     while (( (1 << abits) < size )); do abits=$((abits + 1)); done
     case $module in
@@ -174,86 +131,81 @@ index=0
   echo "END LIBRARY"
 } > "$out/macros.lef"
 
-
-# Every part and the rest of the unit, the glue, are mapped in runs of their
-# own, two at a time and each under 4 GB, because ABC does not finish on the
-# flattened bank and one Yosys run of the whole bank does not fit in memory.
-# A big part gets the memory of OpenROAD and runs alone on the machine. The
-# remaining small memories are mapped to flops straight away, because the
-# write-retire buffer's array has 265 write ports and Yosys's memory
-# optimisation stalls on it.
-dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
-printf '%s\n' strash dc2 'map {D}' topo > "$out/abc.script"
-abc_libs=""
-for lib in $libs; do abc_libs="$abc_libs -liberty $lib"; done
-map="proc; memory_collect; memory_map; opt_clean"
-finish="$bb_types autoname t:\$_*DFF*; \
-  dfflibmap -liberty $seq_lib $dont_use; \
-  abc -script $out/abc.script -D 2500 $abc_libs $dont_use; \
-  opt_clean -purge; \
-  hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
-  setundef -zero"
-
-synth_part() {
-  local part=$1
-  local cap=$2
-  run "synth_$part" timeout $((limit - SECONDS)) /work/tools/memcap "$cap" yosys -q -l "$out/synth_$part.log" -p "$read_rtl; ${bb_modules:+blackbox $bb_modules;} \
-    hierarchy -top ${part_first[$part]}; rename ${part_first[$part]} $part; \
-    $map; synth -top $part -noabc; $finish; opt_clean -purge; \
-    tee -q -o $out/stat_$part.txt stat -top $part $abc_libs; \
-    write_verilog -noattr -noexpr -nohex -nodec $out/part_$part.v" > /dev/null
-}
-
-synth_glue() {
-  run synth_glue timeout $((limit - SECONDS)) /work/tools/memcap "$yosys_cap" yosys -q -l "$out/synth.log" -p "$read_rtl; ${bb_modules:+blackbox $bb_modules;} \
-    $part_map hierarchy -top $unit; \
-    $map; synth -top $unit -flatten -noabc; $finish; splitnets -ports; opt_clean -purge; \
-    tee -q -o $out/stat.txt stat -top $unit $abc_libs; \
-    write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v" > /dev/null
-}
-
-failed=0
-for part in $parts glue; do
-  [[ " $big_parts " == *" $part "* ]] && continue
-  while (( $(jobs -rp | wc -l) >= parallel )); do
-    wait -n || failed=1
-  done
-  if [ "$part" = glue ]; then synth_glue & else synth_part "$part" "$yosys_cap" & fi
-done
-while (( $(jobs -rp | wc -l) > 0 )); do
-  wait -n || failed=1
-done
-(( failed == 0 )) || { echo "synthesis of $unit failed"; exit 1; }
-
-# The lock is held from the big parts to the end of timing
-if [ -n "$big_lock" ]; then
-  exec 9> "$big_lock"
-  waited=$SECONDS
-  flock 9
-  waited=$((SECONDS - waited))
-  limit=$((limit + waited))
-  echo "lock_wait $waited" >> "$out/usage.txt"
-fi
+# Every part and the glue are mapped in runs of their own, a few at a time
+# and each under 4 GB, because ABC does not finish on the flattened bank and
+# one Yosys run of the whole bank does not fit in memory. A big part gets the
+# memory of OpenROAD and runs under the lock, which is then held to the end
+# of timing.
+rz_skip_part() { [[ " $big_parts " == *" $1 "* ]]; }
+rz_synth_parallel "$unit" "$yosys_cap" "$out/netlist.v" "splitnets -ports; opt_clean -purge;" "$parallel" \
+  $parts $big_parts || { echo "synthesis of $unit failed"; exit 1; }
+rz_lock "$big_lock"
 for part in $big_parts; do
-  synth_part "$part" "$openroad_cap" || { echo "synthesis of $unit failed"; exit 1; }
+  rz_synth_part "$part" "$openroad_cap" || { echo "synthesis of $unit failed"; exit 1; }
 done
 echo "synthesis $SECONDS" >> "$out/usage.txt"
+for part in $parts $big_parts; do
+  echo "$part ${part_count[$part]} $(rz_stat_cells "$out/stat_$part.txt")"
+done > "$out/parts.txt"
+echo "$(rz_cell_total $parts $big_parts) cells" > "$out/cells.txt"
 echo "synthesis done after $SECONDS s"
 
-# Placement and timing
-netlists=""
-for part in $parts; do netlists="$netlists $out/part_$part.v"; done
-netlists="$netlists $out/netlist.v"
-lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $out/macros.lef"
-cat > "$out/timing_run.tcl" <<TCL
-set unit $unit
-set libs [list $libs $out/macros.lib]
-set lefs [list $lefs]
+# A part timed alone is a black box in the glue's run, with the timing of its
+# port budget at every pin
+lefs="$rz_platform/lef/asap7_tech_1x_201209.lef $rz_platform/lef/asap7sc7p5t_28_R_1x_220121a.lef $out/macros.lef"
+abstract_args=""
+for part in $timed_parts; do
+  awk -v part="$part" '
+    /^module / { name = $2; sub(/\(.*/, "", name) }
+    name == part && /^ *(input|output) / {
+      sub(/;$/, "")
+      if ($2 ~ /^\[/) { split(substr($2, 2, length($2) - 2), range, ":"); print $NF, $1, range[1], range[2] }
+      else print $NF, $1
+    }
+    /^endmodule/ { name = "" }' "$out/part_$part.v" > "$out/ports_$part.txt"
+  abstract_args="$abstract_args $part $out/ports_$part.txt"
+done
+if [ -n "$timed_parts" ]; then
+  tclsh "$root/syn/abstract.tcl" "$root/syn/budget.tcl" 2500 "$out/abstracts.lib" "$out/abstracts.lef" $abstract_args
+fi
+
+# Placement and timing, first of each part timed alone and then of the unit
+timing_failed=0
+: > "$out/runs.txt"
+for run in $timed_parts "$unit"; do
+  if [ "$run" = "$unit" ]; then
+    report=$out/timing.rpt
+    run_libs="$libs $out/macros.lib${timed_parts:+ $out/abstracts.lib}"
+    run_lefs="$lefs${timed_parts:+ $out/abstracts.lef}"
+    netlists=""
+    for part in $parts $big_parts; do
+      [[ " $timed_parts " == *" $part "* ]] || netlists="$netlists $out/part_$part.v"
+    done
+    netlists="$netlists $out/netlist.v"
+    abstracts=$timed_parts
+  else
+    report=$out/timing_$run.rpt
+    run_libs="$libs $out/macros.lib"
+    run_lefs=$lefs
+    netlists=$out/part_$run.v
+    abstracts=""
+  fi
+  echo "$run" >> "$out/runs.txt"
+  cat > "$out/timing_run_$run.tcl" <<TCL
+set unit $run
+set libs [list $run_libs]
+set lefs [list $run_lefs]
 set netlists [list $netlists]
-set platform $platform
+set abstracts [list $abstracts]
+set platform $rz_platform
 set syn_dir $root/syn
 source $root/syn/timing.tcl
 TCL
-run timing timeout $((limit - SECONDS)) /work/tools/memcap "$openroad_cap" \
-  openroad -no_init -no_splash -threads 3 -exit "$out/timing_run.tcl" > "$out/timing.rpt" 2>&1
-echo "timing done after $SECONDS s"
+  if ! rz_run "timing_$run" "$openroad_cap" openroad -no_init -no_splash -threads 3 -exit "$out/timing_run_$run.tcl" \
+      > "$report" 2>&1; then
+    echo "timing of $run did not finish"
+    timing_failed=1
+  fi
+  echo "timing of $run done after $SECONDS s"
+done
+exit $timing_failed

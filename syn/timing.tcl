@@ -11,18 +11,84 @@ group_path -name input -from [all_inputs]
 group_path -name output -to [all_outputs]
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# Parts timed alone, each a black box whose pins carry its port budget
+set abstract_cells [list]
+foreach master $abstracts {
+  set abstract_cells [concat $abstract_cells [get_cells -hierarchical -filter "ref_name == $master" *]]
+}
+
+# A port wired straight to part pins, with no cell of the glue on the net,
+# takes its whole budget in the part's own run. Its wire is the wire between
+# two units, for which the rule keeps a tenth of the cycle, so the glue's run
+# leaves it out instead of checking it against a budget of nothing.
+if {[llength $abstracts] > 0} {
+  set wire_inputs [list]
+  set wire_outputs [list]
+  foreach bterm [[ord::get_db_block] getBTerms] {
+    set net [$bterm getNet]
+    if {$net eq "NULL" || [llength [$net getBTerms]] != 1 || [llength [$net getITerms]] == 0} continue
+    set wire 1
+    foreach iterm [$net getITerms] {
+      if {[lsearch -exact $abstracts [[[$iterm getInst] getMaster] getName]] < 0} {
+        set wire 0
+        break
+      }
+    }
+    if {!$wire} continue
+    if {[$bterm getIoType] eq "INPUT"} {
+      lappend wire_inputs [get_ports [$bterm getName]]
+    } else {
+      lappend wire_outputs [get_ports [$bterm getName]]
+    }
+  }
+  puts "wire ports [llength $wire_inputs] inputs [llength $wire_outputs] outputs"
+  if {[llength $wire_inputs] > 0} { set_false_path -from $wire_inputs }
+  if {[llength $wire_outputs] > 0} { set_false_path -to $wire_outputs }
+}
+
 proc rz_report {title} {
   puts "== $title"
   puts "instances [llength [get_cells *]]"
   report_design_area
+
+  # The black boxes' abstract area is not real
+  set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+  set area 0
+  set blocks 0
+  foreach inst [[ord::get_db_block] getInsts] {
+    set master [$inst getMaster]
+    if {[$master getType] eq "BLOCK"} {
+      incr blocks
+    } else {
+      set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+    }
+  }
+  puts [format "cell area %.0f black boxes %d" $area $blocks]
   report_worst_slack -max -digits 1
   report_tns -digits 1
+  puts "failing [sta::endpoint_violation_count max]"
 }
 
 # Floorplan and global placement. The quadratic initial placement is
 # skipped and Nesterov stops at 20% overflow on a coarse bin grid, because
 # the initial placement alone ran for over five minutes on the memory port.
-initialize_floorplan -utilization 50 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
+# A unit with many ports for its cells, such as the crossbar's glue, gets a
+# die whose edges hold every pin at one per track of M4 and M5.
+set cell_area 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set cell_area [expr {$cell_area + [$master getWidth] * [$master getHeight]}]
+}
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set cell_side [expr {sqrt($cell_area / 0.5) / $dbu + 4}]
+set pin_side [expr {[llength [[ord::get_db_block] getBTerms]] * 0.048 / 4 * 1.25 + 4}]
+if {$pin_side > $cell_side} {
+  set side [format %.3f $pin_side]
+  initialize_floorplan -die_area [list 0 0 $side $side] -core_area [list 2 2 [expr {$side - 2}] [expr {$side - 2}]] \
+    -site asap7sc7p5t
+} else {
+  initialize_floorplan -utilization 50 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
+}
 source $platform/openRoad/make_tracks.tcl
 source $platform/setRC.tcl
 place_pins -hor_layers M4 -ver_layers M5 -min_distance 1 -min_distance_in_tracks
@@ -50,6 +116,35 @@ proc rz_paths {prefix} {
       set path [lindex $paths 0]
       puts [format "%sport %s %s %s %.1f %s -> %s" $prefix $name $own $far [get_property $path slack] \
         [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    }
+  }
+
+  # Pins of the parts timed alone, grouped as in their budgets
+  global abstracts abstract_cells
+  foreach master $abstracts {
+    set groups [dict create]
+    foreach cell $abstract_cells {
+      if {[get_property $cell ref_name] ne $master} continue
+      foreach pin [get_pins -of_objects $cell] {
+        set lib_pin [get_property $pin lib_pin_name]
+        if {$lib_pin eq "clk_i"} continue
+        dict lappend groups [lindex [rz_budget_entry $master $lib_pin] 0] $pin
+      }
+    }
+    dict for {name pins} $groups {
+      lassign [rz_budget_class $master $name] own far
+      if {[get_property [lindex $pins 0] direction] eq "input"} {
+        set paths [find_timing_paths -path_delay max -to $pins -group_path_count 1 -sort_by_slack]
+      } else {
+        set paths [find_timing_paths -path_delay max -from $pins -group_path_count 1 -sort_by_slack]
+      }
+      if {[llength $paths] == 0} {
+        puts "${prefix}pin $master/$name $own $far none"
+      } else {
+        set path [lindex $paths 0]
+        puts [format "%spin %s/%s %s %s %.1f %s -> %s" $prefix $master $name $own $far [get_property $path slack] \
+          [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+      }
     }
   }
 }

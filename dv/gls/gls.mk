@@ -28,7 +28,7 @@ GLS_RTL = $(foreach part,$(GLS_RTL_PARTS),$(GLS_RTL_$(part)))
 
 gls-netlist: $(GLS_NETLIST)
 
-$(GLS_NETLIST): $(TB_RTL_DEPS) dv/gls/rz_gls_build.sv dv/gls/synth.sh
+$(GLS_NETLIST): $(TB_RTL_DEPS) dv/gls/rz_gls_build.sv dv/gls/synth.sh syn/flow.sh syn/memcap.sh
 	@mkdir -p $(GLS_DIR)
 	@GLS_BIG_LOCK=$(GLS_BIG_LOCK) GLS_RTL_PARTS="$(GLS_RTL_PARTS)" dv/gls/synth.sh $(GLS_CU) $(GLS_BANKS) $(GLS_ENTRIES) $(GLS_DIR) > $(GLS_DIR)/synth.out 2>&1 \
 	  || { echo "FAIL gls synthesis (see $(GLS_DIR)/synth.out)"; exit 1; }
