@@ -31,134 +31,198 @@ set rz_budget_ports [dict create]
 # Outside the block, the CUs, the AXI slaves and the APB master are taken to
 # register their side.
 dict set rz_budget_ports rz_l1 {
-  rst_ni                 flop    flop
-  cu_req_valid_i         logic   flop
-  cu_req_ready_o         through flop
-  cu_req_i               through flop
-  cu_rsp_valid_o         logic   flop
-  cu_rsp_o               logic   flop
-  xreq_valid_o           flop    logic
-  xreq_o                 logic   flop
-  xreq_bank_o            flop    logic
-  xreq_lane_o            flop    logic
-  xreq_credit_normal_i   logic   flop
-  xreq_credit_reserved_i logic   flop
-  xrsp_valid_i           logic   flop
-  xrsp_i                 logic   flop
-  cfg_wcb_high_water_i   logic   logic
-  cfg_wcb_age_limit_i    logic   flop
-  flush_req_i            logic   flop
-  flush_done_o           flop    logic
-  inval_req_i            logic   logic
+  rst_ni                 flop  flop
+  cu_req_valid_i         logic flop
+  cu_req_ready_o         flop  flop
+  cu_req_i               logic flop
+  cu_rsp_valid_o         logic flop
+  cu_rsp_o               logic flop
+  xreq_valid_o           flop  logic
+  xreq_o                 flop  flop
+  xreq_bank_o            flop  logic
+  xreq_lane_o            flop  logic
+  xreq_credit_normal_i   flop  flop
+  xreq_credit_reserved_i flop  flop
+  xrsp_valid_i           flop  flop
+  xrsp_i                 flop  flop
+  cfg_wcb_high_water_i   flop  flop
+  cfg_wcb_age_limit_i    flop  flop
+  flush_req_i            logic flop
+  flush_done_o           flop  logic
+  inval_req_i            logic flop
 }
 
 dict set rz_budget_ports rz_xbar {
-  rst_ni                     flop    flop
-  cu_req_valid_i             logic   flop
-  cu_req_i                   flop    logic
-  cu_req_bank_i              logic   flop
-  cu_req_lane_i              logic   flop
-  cu_req_credit_normal_o     flop    logic
-  cu_req_credit_reserved_o   flop    logic
-  bank_req_valid_o           flop    logic
-  bank_req_ready_i           logic   logic
-  bank_req_o                 flop    logic
-  bank_req_lane_o            flop    logic
-  bank_done_valid_i          logic   logic
-  bank_done_cu_i             logic   flop
-  bank_done_lane_i           logic   flop
-  bank_done_retry_i          logic   flop
-  bank_rsp_valid_i           logic   through
-  bank_rsp_i                 flop    through
-  bank_rsp_cu_i              logic   through
-  bank_rsp_lane_i            logic   through
-  bank_rsp_credit_normal_o   flop    through
-  bank_rsp_credit_reserved_o flop    through
-  cu_rsp_valid_o             flop    logic
-  cu_rsp_o                   flop    logic
+  rst_ni                     flop  flop
+  cu_req_valid_i             logic flop
+  cu_req_i                   flop  flop
+  cu_req_bank_i              logic flop
+  cu_req_lane_i              logic flop
+  cu_req_credit_normal_o     flop  flop
+  cu_req_credit_reserved_o   flop  flop
+  bank_req_valid_o           flop  logic
+  bank_req_ready_i           logic flop
+  bank_req_o                 flop  logic
+  bank_req_lane_o            flop  logic
+  bank_done_valid_i          logic flop
+  bank_done_cu_i             logic flop
+  bank_done_lane_i           logic flop
+  bank_done_retry_i          logic flop
+  bank_rsp_valid_i           logic flop
+  bank_rsp_i                 flop  flop
+  bank_rsp_cu_i              logic flop
+  bank_rsp_lane_i            logic flop
+  bank_rsp_credit_normal_o   flop  flop
+  bank_rsp_credit_reserved_o flop  flop
+  cu_rsp_valid_o             flop  flop
+  cu_rsp_o                   flop  flop
+}
+
+# Parts of the crossbar that are timed alone. A part port wired straight to
+# a port of the crossbar takes that port's class.
+dict set rz_budget_ports rz_xbar_req_bank {
+  rst_ni            flop    flop
+  push_normal_i     logic   logic
+  push_reserved_i   logic   logic
+  push_flit_i       flop    flop
+  req_valid_o       flop    logic
+  req_ready_i       logic   flop
+  req_o             flop    logic
+  req_lane_o        flop    logic
+  done_valid_i      through flop
+  done_cu_i         through flop
+  done_lane_i       through flop
+  done_retry_i      through flop
+  commit_normal_o   through logic
+  commit_reserved_o through logic
+  level_normal_o    flop    flop
+  level_reserved_o  flop    flop
+}
+
+dict set rz_budget_ports rz_xbar_rsp_cu {
+  rst_ni           flop  flop
+  push_normal_i    logic logic
+  push_reserved_i  logic logic
+  push_flit_i      flop  flop
+  rsp_valid_o      flop  flop
+  rsp_o            flop  flop
+  pop_normal_o     logic logic
+  pop_reserved_o   logic logic
+  level_normal_o   flop  flop
+  level_reserved_o flop  flop
 }
 
 dict set rz_budget_ports rz_l2_bank {
-  rst_ni                 flop    flop
-  bank_index_i           const   const
-  xreq_valid_i           logic   flop
-  xreq_ready_o           logic   logic
-  xreq_i                 logic   flop
-  xreq_lane_i            logic   flop
-  xreq_done_valid_o      logic   logic
-  xreq_done_cu_o         flop    logic
-  xreq_done_lane_o       flop    logic
-  xreq_done_retry_o      flop    logic
-  xrsp_valid_o           through logic
-  xrsp_o                 through flop
-  xrsp_cu_o              through logic
-  xrsp_lane_o            through logic
-  xrsp_credit_normal_i   through flop
-  xrsp_credit_reserved_i through flop
-  mem_rd_valid_o         logic   through
-  mem_rd_ready_i         logic   through
-  mem_rd_o               logic   logic
-  mem_fill_valid_i       logic   logic
-  mem_fill_i             flop    flop
-  mem_wb_valid_o         logic   through
-  mem_wb_ready_i         logic   through
-  mem_wb_o               logic   logic
-  mem_drain_req_o        logic   logic
-  mem_drain_done_i       logic   flop
-  err_valid_o            logic   logic
-  err_addr_o             flop    logic
-  err_cu_o               flop    logic
-  maint_req_i            logic   flop
-  maint_invalidate_i     flop    flop
-  maint_done_o           flop    logic
-  event_promotion_o      logic   flop
-  event_drain_cmd_o      through flop
-  event_evict_pending_o  logic   flop
+  rst_ni                 flop  flop
+  bank_index_i           const const
+  xreq_valid_i           logic flop
+  xreq_ready_o           flop  logic
+  xreq_i                 logic flop
+  xreq_lane_i            logic flop
+  xreq_done_valid_o      flop  logic
+  xreq_done_cu_o         flop  logic
+  xreq_done_lane_o       flop  logic
+  xreq_done_retry_o      flop  logic
+  xrsp_valid_o           flop  logic
+  xrsp_o                 flop  flop
+  xrsp_cu_o              flop  logic
+  xrsp_lane_o            flop  logic
+  xrsp_credit_normal_i   flop  flop
+  xrsp_credit_reserved_i flop  flop
+  mem_rd_valid_o         flop  logic
+  mem_rd_ready_i         logic flop
+  mem_rd_o               flop  logic
+  mem_fill_valid_i       logic flop
+  mem_fill_i             logic flop
+  mem_wb_valid_o         flop  logic
+  mem_wb_ready_i         logic flop
+  mem_wb_o               flop  logic
+  mem_drain_req_o        flop  logic
+  mem_drain_done_i       logic flop
+  err_valid_o            logic flop
+  err_addr_o             logic flop
+  err_cu_o               logic flop
+  maint_req_i            logic flop
+  maint_invalidate_i     logic flop
+  maint_done_o           flop  logic
+  event_promotion_o      flop  logic
+  event_drain_cmd_o      flop  logic
+  event_evict_pending_o  flop  logic
 }
 
 dict set rz_budget_ports rz_mem_port {
-  rst_ni         flop    flop
-  rd_valid_i     through logic
-  rd_ready_o     through logic
-  rd_i           logic   logic
-  fill_valid_o   logic   logic
-  fill_o         flop    flop
-  wb_valid_i     through logic
-  wb_ready_o     through logic
-  wb_i           logic   logic
-  drain_req_i    logic   logic
-  drain_done_o   flop    logic
-  axi_req_o      logic   flop
-  axi_rsp_i      logic   flop
-  rd_err_valid_o flop    logic
-  rd_err_addr_o  flop    logic
-  wr_err_valid_o flop    logic
-  wr_err_addr_o  flop    logic
+  rst_ni         flop  flop
+  rd_valid_i     logic flop
+  rd_ready_o     flop  logic
+  rd_i           logic flop
+  fill_valid_o   flop  logic
+  fill_o         flop  logic
+  wb_valid_i     logic flop
+  wb_ready_o     flop  logic
+  wb_i           logic flop
+  drain_req_i    logic flop
+  drain_done_o   flop  logic
+  axi_req_o      logic flop
+  axi_rsp_i      logic flop
+  rd_err_valid_o logic flop
+  rd_err_addr_o  logic flop
+  wr_err_valid_o logic flop
+  wr_err_addr_o  logic flop
 }
 
 dict set rz_budget_ports rz_ctrl {
-  rst_ni                  flop    flop
-  apb_req_i               through flop
-  apb_rsp_o               through flop
-  irq_o                   logic   flop
-  cfg_wcb_high_water_o    logic   logic
-  cfg_wcb_age_limit_o     flop    logic
-  port_rd_err_valid_i     logic   flop
-  port_rd_err_addr_i      logic   flop
-  port_wr_err_valid_i     logic   flop
-  port_wr_err_addr_i      logic   flop
-  bank_err_valid_i        logic   logic
-  bank_err_addr_i         logic   flop
-  bank_err_cu_i           logic   flop
-  l1_flush_req_o          flop    logic
-  l1_flush_done_i         logic   flop
-  l1_inval_req_o          logic   logic
-  bank_maint_req_o        flop    logic
-  bank_maint_invalidate_o flop    flop
-  bank_maint_done_i       logic   flop
-  event_promotion_i       flop    logic
-  event_drain_cmd_i       flop    through
-  event_evict_pending_i   flop    logic
+  rst_ni                  flop  flop
+  apb_req_i               logic flop
+  apb_rsp_o               flop  flop
+  irq_o                   logic flop
+  cfg_wcb_high_water_o    flop  flop
+  cfg_wcb_age_limit_o     flop  flop
+  port_rd_err_valid_i     flop  logic
+  port_rd_err_addr_i      flop  logic
+  port_wr_err_valid_i     flop  logic
+  port_wr_err_addr_i      flop  logic
+  bank_err_valid_i        flop  logic
+  bank_err_addr_i         flop  logic
+  bank_err_cu_i           flop  logic
+  l1_flush_req_o          flop  logic
+  l1_flush_done_i         logic flop
+  l1_inval_req_o          flop  logic
+  bank_maint_req_o        flop  logic
+  bank_maint_invalidate_o flop  logic
+  bank_maint_done_i       logic flop
+  event_promotion_i       logic flop
+  event_drain_cmd_i       logic flop
+  event_evict_pending_i   logic flop
+}
+
+# Table entry of a port of the unit: its prefix, own and far class
+proc rz_budget_entry {unit name} {
+  global rz_budget_ports
+  set found ""
+  foreach {prefix own far} [dict get $rz_budget_ports $unit] {
+    if {[string match "${prefix}*" $name]} {
+      if {$found ne ""} {
+        error "$unit port $name matches $prefix and [lindex $found 0]"
+      }
+      set found [list $prefix $own $far]
+    }
+  }
+  if {$found eq ""} {
+    error "$unit port $name has no budget"
+  }
+  return $found
+}
+
+proc rz_budget_class {unit name} {
+  return [lrange [rz_budget_entry $unit $name] 1 2]
+}
+
+proc rz_budget_share {own far} {
+  global rz_budget_own_share
+  if {![dict exists $rz_budget_own_share $own,$far]} {
+    error "no share for a $own side facing $far"
+  }
+  return [dict get $rz_budget_own_share $own,$far]
 }
 
 # Sets the input and output delays of every port of the unit but the clock.
@@ -194,7 +258,7 @@ proc rz_budget_apply {unit clock} {
       continue
     }
 
-    set external [expr {(1.0 - [dict get $rz_budget_own_share $own,$far]) * $period}]
+    set external [expr {(1.0 - [rz_budget_share $own $far]) * $period}]
     set inputs [list]
     set outputs [list]
     foreach port $ports {
