@@ -17,7 +17,7 @@ big_lock=${SYN_BIG_LOCK:-}
 # budgets. The whole crossbar is over a million cells, more than one
 # OpenROAD run here can buffer and place.
 declare -A unit_timed_parts=(
-  [rz_xbar]="rz_xbar_req_bank rz_xbar_rsp_cu"
+  [rz_xbar]="rz_xbar_rsp_cu rz_xbar_req_bank"
 )
 timed_parts=${SYN_TIMED_PARTS-${unit_timed_parts[$unit]:-}}
 
@@ -169,10 +169,11 @@ if [ -n "$timed_parts" ]; then
   tclsh "$root/syn/abstract.tcl" "$root/syn/budget.tcl" 2500 "$out/abstracts.lib" "$out/abstracts.lef" $abstract_args
 fi
 
-# Placement and timing, first of each part timed alone and then of the unit
+# Placement and timing of the unit, or of its glue, and then of each part
+# timed alone, the smaller first
 timing_failed=0
 : > "$out/runs.txt"
-for run in $timed_parts "$unit"; do
+for run in "$unit" $timed_parts; do
   if [ "$run" = "$unit" ]; then
     report=$out/timing.rpt
     run_libs="$libs $out/macros.lib${timed_parts:+ $out/abstracts.lib}"

@@ -17,33 +17,49 @@ foreach master $abstracts {
   set abstract_cells [concat $abstract_cells [get_cells -hierarchical -filter "ref_name == $master" *]]
 }
 
-# A port wired straight to part pins, with no cell of the glue on the net,
-# takes its whole budget in the part's own run. Its wire is the wire between
-# two units, for which the rule keeps a tenth of the cycle, so the glue's run
-# leaves it out instead of checking it against a budget of nothing.
+# A part pin wired straight to a port of the unit, with no cell of the glue
+# between them, takes that port's class and its whole budget in the part's
+# own run. The wire between them is the wire between two units, for which the
+# rule keeps a tenth of the cycle, so the glue's run leaves it out instead of
+# checking it against a budget of nothing.
 if {[llength $abstracts] > 0} {
+  set abstract_pins [dict create]
+  foreach cell $abstract_cells {
+    set name [get_full_name $cell]
+    foreach pin [get_pins -of_objects $cell] {
+      dict set abstract_pins "$name/[get_property $pin lib_pin_name]" $pin
+    }
+  }
+  set wire_ports 0
   set wire_inputs [list]
   set wire_outputs [list]
   foreach bterm [[ord::get_db_block] getBTerms] {
     set net [$bterm getNet]
-    if {$net eq "NULL" || [llength [$net getBTerms]] != 1 || [llength [$net getITerms]] == 0} continue
-    set wire 1
+    if {$net eq "NULL"} continue
+    set pins [list]
     foreach iterm [$net getITerms] {
-      if {[lsearch -exact $abstracts [[[$iterm getInst] getMaster] getName]] < 0} {
-        set wire 0
-        break
+      set key "[string map {\\ {}} [[$iterm getInst] getName]]/[[$iterm getMTerm] getName]"
+      if {[dict exists $abstract_pins $key]} {
+        lappend pins [dict get $abstract_pins $key]
       }
     }
-    if {!$wire} continue
-    if {[$bterm getIoType] eq "INPUT"} {
-      lappend wire_inputs [get_ports [$bterm getName]]
+    if {[llength $pins] == 0} continue
+    incr wire_ports
+    set port [get_ports [$bterm getName]]
+    set input [expr {[$bterm getIoType] eq "INPUT"}]
+
+    # Most such nets reach part pins alone and share one exception
+    if {[llength $pins] == [llength [$net getITerms]]} {
+      if {$input} { lappend wire_inputs $port } else { lappend wire_outputs $port }
+    } elseif {$input} {
+      set_false_path -from $port -to $pins
     } else {
-      lappend wire_outputs [get_ports [$bterm getName]]
+      set_false_path -from $pins -to $port
     }
   }
-  puts "wire ports [llength $wire_inputs] inputs [llength $wire_outputs] outputs"
   if {[llength $wire_inputs] > 0} { set_false_path -from $wire_inputs }
   if {[llength $wire_outputs] > 0} { set_false_path -to $wire_outputs }
+  puts "ports wired to part pins $wire_ports"
 }
 
 proc rz_report {title} {
