@@ -113,6 +113,20 @@ global_placement -skip_initial_place -overflow 0.2 -bin_grid_count 64
 estimate_parasitics -placement
 rz_report "placed"
 
+# Cells on a path, which tells a flop side (a port buffer and at most a
+# hold mux) from a logic side
+proc rz_path_cells {path} {
+  set cells [dict create]
+  foreach point [get_property $path points] {
+    set name [get_full_name [get_property $point pin]]
+    set slash [string last / $name]
+    if {$slash > 0} {
+      dict set cells [string range $name 0 [expr {$slash - 1}]] 1
+    }
+  }
+  return [dict size $cells]
+}
+
 # Worst path and the worst path through each port group
 proc rz_paths {prefix} {
   global unit rz_budget_ports
@@ -130,8 +144,9 @@ proc rz_paths {prefix} {
       puts "${prefix}port $name $own $far none"
     } else {
       set path [lindex $paths 0]
-      puts [format "%sport %s %s %s %.1f %s -> %s" $prefix $name $own $far [get_property $path slack] \
-        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+      puts [format "%sport %s %s %s %.1f %s -> %s, %d cells" $prefix $name $own $far [get_property $path slack] \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]] \
+        [rz_path_cells $path]]
     }
   }
 
@@ -158,8 +173,9 @@ proc rz_paths {prefix} {
         puts "${prefix}pin $master/$name $own $far none"
       } else {
         set path [lindex $paths 0]
-        puts [format "%spin %s/%s %s %s %.1f %s -> %s" $prefix $master $name $own $far [get_property $path slack] \
-          [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+        puts [format "%spin %s/%s %s %s %.1f %s -> %s, %d cells" $prefix $master $name $own $far \
+          [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+          [get_full_name [get_property $path endpoint]] [rz_path_cells $path]]
       }
     }
   }
