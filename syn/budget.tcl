@@ -3,21 +3,15 @@
 # Every port that crosses from one unit to another gets a share of the cycle
 # on each side, and a tenth of the cycle is kept for each wire between two
 # units. A side is "flop" when its port goes straight to or from a flop or a
-# RAM, "logic" when gates sit between the port and the flops, and "through"
-# when the port also has a path through gates to an output of its own unit.
-# A logic side facing a flop gets most of the cycle, and two sides of the
-# same kind split what is left evenly. A path through a unit crosses two
-# wires, so the logic at either end keeps 30% and the unit in the middle what
-# is left. A "const" port is tied at the top level.
+# RAM, and "logic" when gates sit between the port and the flops. A logic
+# side facing a flop gets most of the cycle, and two sides of the same kind
+# split what is left evenly. Two logic sides meet only between the crossbar's
+# glue and its parts. A "const" port is tied at the top level.
 set rz_budget_own_share [dict create \
-    logic,flop    0.65 \
-    flop,logic    0.25 \
-    logic,logic   0.45 \
-    flop,flop     0.45 \
-    logic,through 0.30 \
-    flop,through  0.25 \
-    through,logic 0.60 \
-    through,flop  0.65]
+    logic,flop  0.65 \
+    flop,logic  0.25 \
+    flop,flop   0.45 \
+    logic,logic 0.45]
 
 # The far side can change no sooner than one flop's clock to output at the
 # fast corner (32 ps for DFFHQNx1), and a far flop's hold time is left to
@@ -81,35 +75,31 @@ dict set rz_budget_ports rz_xbar {
 # Parts of the crossbar that are timed alone. A part port wired straight to
 # a port of the crossbar takes that port's class.
 dict set rz_budget_ports rz_xbar_req_bank {
-  rst_ni            flop    flop
-  push_normal_i     logic   logic
-  push_reserved_i   logic   logic
-  push_flit_i       flop    flop
-  req_valid_o       flop    logic
-  req_ready_i       logic   flop
-  req_o             flop    logic
-  req_lane_o        flop    logic
-  done_valid_i      through flop
-  done_cu_i         through flop
-  done_lane_i       through flop
-  done_retry_i      through flop
-  commit_normal_o   through logic
-  commit_reserved_o through logic
-  level_normal_o    flop    flop
-  level_reserved_o  flop    flop
+  rst_ni            flop  flop
+  push_normal_i     logic logic
+  push_reserved_i   logic logic
+  push_flit_i       flop  flop
+  req_valid_o       flop  logic
+  req_ready_i       logic flop
+  req_o             flop  logic
+  req_lane_o        flop  logic
+  done_valid_i      logic flop
+  done_cu_i         logic flop
+  done_lane_i       logic flop
+  done_retry_i      logic flop
+  credit_normal_o   flop  flop
+  credit_reserved_o flop  flop
 }
 
 dict set rz_budget_ports rz_xbar_rsp_cu {
-  rst_ni           flop  flop
-  push_normal_i    logic logic
-  push_reserved_i  logic logic
-  push_flit_i      flop  flop
-  rsp_valid_o      flop  flop
-  rsp_o            flop  flop
-  pop_normal_o     logic logic
-  pop_reserved_o   logic logic
-  level_normal_o   flop  flop
-  level_reserved_o flop  flop
+  rst_ni            flop  flop
+  push_normal_i     logic logic
+  push_reserved_i   logic logic
+  push_flit_i       flop  flop
+  rsp_valid_o       flop  flop
+  rsp_o             flop  flop
+  credit_normal_o   flop  flop
+  credit_reserved_o flop  flop
 }
 
 dict set rz_budget_ports rz_l2_bank {
@@ -145,9 +135,9 @@ dict set rz_budget_ports rz_l2_bank {
   maint_req_i            logic flop
   maint_invalidate_i     logic flop
   maint_done_o           flop  logic
-  event_promotion_o      flop  logic
-  event_drain_cmd_o      flop  logic
-  event_evict_pending_o  flop  logic
+  event_promotion_o      flop  flop
+  event_drain_cmd_o      flop  flop
+  event_evict_pending_o  flop  flop
 }
 
 dict set rz_budget_ports rz_mem_port {
@@ -164,10 +154,10 @@ dict set rz_budget_ports rz_mem_port {
   drain_done_o   flop  logic
   axi_req_o      logic flop
   axi_rsp_i      logic flop
-  rd_err_valid_o logic flop
-  rd_err_addr_o  logic flop
-  wr_err_valid_o logic flop
-  wr_err_addr_o  logic flop
+  rd_err_valid_o flop  flop
+  rd_err_addr_o  flop  flop
+  wr_err_valid_o flop  flop
+  wr_err_addr_o  flop  flop
 }
 
 dict set rz_budget_ports rz_ctrl {
@@ -177,10 +167,10 @@ dict set rz_budget_ports rz_ctrl {
   irq_o                   logic flop
   cfg_wcb_high_water_o    flop  flop
   cfg_wcb_age_limit_o     flop  flop
-  port_rd_err_valid_i     flop  logic
-  port_rd_err_addr_i      flop  logic
-  port_wr_err_valid_i     flop  logic
-  port_wr_err_addr_i      flop  logic
+  port_rd_err_valid_i     flop  flop
+  port_rd_err_addr_i      flop  flop
+  port_wr_err_valid_i     flop  flop
+  port_wr_err_addr_i      flop  flop
   bank_err_valid_i        flop  logic
   bank_err_addr_i         flop  logic
   bank_err_cu_i           flop  logic
@@ -190,9 +180,9 @@ dict set rz_budget_ports rz_ctrl {
   bank_maint_req_o        flop  logic
   bank_maint_invalidate_o flop  logic
   bank_maint_done_i       logic flop
-  event_promotion_i       logic flop
-  event_drain_cmd_i       logic flop
-  event_evict_pending_i   logic flop
+  event_promotion_i       flop  flop
+  event_drain_cmd_i       flop  flop
+  event_evict_pending_i   flop  flop
 }
 
 # Table entry of a port of the unit: its prefix, own and far class
