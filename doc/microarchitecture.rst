@@ -167,9 +167,9 @@ reported with retry and offered again, as before. A buffered flit keeps its
 place behind the fill replays and the walk, and a reserved-lane flit may go
 to T ahead of a normal one in the buffer.
 
-The outcome register delays the outcome by one cycle. The crossbar still pops
-a committed head and returns its credit from the outcome, and still offers a
-retried head again after it.
+The outcome leaves flops of the bank's M stage, in the same cycle as before
+the input buffer. The crossbar still pops a committed head and returns its
+credit from the outcome, and still offers a retried head again after it.
 
 Bank response output
 ~~~~~~~~~~~~~~~~~~~~
@@ -197,9 +197,10 @@ A write-back in the port's buffer of its bank counts as handed over. A read
 is compared with that buffer as well as with the queue and the
 outstanding-write table, so a refetch of an evicted dirty line never
 overtakes its write-back while the write-back waits for the queue. A drain
-covers every write-back in the bank's buffer at the port, and the bank
-raises ``mem_drain_req_o`` only once its own write-back output register is
-empty, so every write-back the walk made is covered.
+covers every write-back in the bank's buffer at the port. The bank raises
+``mem_drain_req_o`` only once every write-back that was in the bank when the
+walk's last visit settled, its write-back output register included, has
+been handed over, so every write-back the walk made is covered.
 
 L1 to crossbar
 --------------
@@ -305,6 +306,17 @@ or writes the data RAM. Stage 2 answers the CU, which is why the CU never sees
 more than one response per cycle. A store hit is a read-merge-write on the
 maskless data RAM, so every store takes a second pipeline slot.
 
+CU requests come in through a two-entry buffer behind the ready flop. The
+ready falls for the next cycle when the buffer could be full after this one,
+counting a request in every cycle in which the ready is high, so it never
+looks at the valid. An idle front end takes the offered request straight
+into stage 0, and a load hit still takes three cycles. A request that meets
+fill work in the front end waits in the buffer. Responses and the two WCB
+thresholds are registered before any use, so a response reaches the front
+end one cycle after it arrives. The tag RAMs have a write address of their
+own, which only fill work drives, so the CU request reaches the tag read
+address but never a tag write or the victim choice.
+
 A fill writes its victim way whether or not it may install, and the loads
 waiting on it re-read that way back to back before anything else enters. So a
 no-install entry still answers its own loads, and a later store can never
@@ -313,9 +325,31 @@ bank acknowledges it, and its index is the write's ``id``. The drain engine
 therefore only has to wait for the entries it marked at the snapshot.
 
 Each bank has an ordered normal queue and a drain queue in the L1, and one
-bank with a credit is picked round-robin each cycle. A normal-lane request for
-a line whose drain write is on the reserved lane waits for that write's
-acknowledgment, so a line is never in flight on both lanes.
+bank whose head has a credit is picked round-robin each cycle. The pick
+takes the credit from the L1's counter for that bank and lane and goes into
+a pick register, and the next cycle reads the flit from the WCB line or the
+miss entry into the output register. A picked WCB line is closed and the
+miss fields the flit carries do not change while it is out, so the read can
+wait a cycle. The fence step and its order can change, so they are taken at
+the pick. A returned credit sits in its register for one cycle, where it
+already counts, and is added to the counter at the end of that cycle. A
+normal-lane request for a line whose drain write is on the reserved lane
+waits for that write's acknowledgment, so a line is never in flight on both
+lanes.
+
+The WCB's drain pick and the miss table's pick of a waiting entry come from
+registers too. Each is worked out a cycle ahead twice, once over every
+candidate and once without the one in the pick register, and whether that
+one was closed or taken in this cycle chooses between them. So a line or an
+entry can still be handed on every cycle. A registered WCB pick that another
+request closed meanwhile is dropped for a cycle. The aged flags are set a
+cycle ahead, which keeps the age limit exact.
+
+The boundary registers cost a miss two cycles in the L1, one for the output
+register and one for the response register. A miss that hits in the L2 spends
+seven cycles in the L1 (``make test-l1``, test ``latency``). The credit loop
+of a bank and lane gains the output register and the credit register, also
+two cycles.
 
 Lines given up for the age limit or the high-water mark take the reserved
 lane for a reason. On the normal lane they would queue behind the CU's loads
@@ -626,6 +660,60 @@ slots, held by a hazard             211     359     430     566
 With two slots per line the pipeline has room to spare, and the 64 MSHRs
 become the limit. About 61 of them are not held for owed CUs, and over a
 lifetime of 214 cycles they give 0.28 lines per cycle.
+
+Boundary registers
+~~~~~~~~~~~~~~~~~~
+
+Crossbar flits enter through the input buffer (``rz_l2_req_input``), whose
+ready flop and two entries are described under Bank request input above.
+T asks the buffer for a flit in every cycle it is free of replays and walk
+visits, and the buffer hands over its head or lets the offered flit pass
+straight through. The outcome comes from a valid flop of its own in the M
+stage, beside the CU, lane and retry flops that were there already.
+
+Responses leave through ``rz_l2_rsp_port``. It registers the crossbar's
+credit pulses, keeps a counter per CU for the normal lane (reset to
+``xbar_depth``) and a bit per CU for the reserved lane, and tells the
+response queue which CUs have a normal credit. A normal credit is taken off
+its counter in the cycle its response sits in the output register, so that
+the counters do not wait for the queue's pick, and a CU has a credit when its
+counter and its registered pulse add up to more than the response in the
+register. A drain command with a reserved credit wins the output register,
+and otherwise the queue's pick is loaded. The output register is not counted in the queue's
+eight entries or its limit of four per CU, because it sends in the cycle
+after every load.
+
+The MSHR keeps the oldest memory read in a head register, which an
+allocation enters directly when no read is queued. The hold against a
+write-back of the same line is checked between that register and the
+output register, and the write-back queue's output register is one of the
+places checked. The write-back queue keeps its four entries and adds the
+output register as a fifth slot, which the write-back room check and the
+walk's handover count include. The walk raises the drain request from a
+flop in the first cycle of its drain, as before, and the detector's three
+event pulses are registered once more in the bank.
+
+The table gives what each register adds to a path. A cycle counts from one
+clock edge to the next.
+
+===============================================  ==================
+Path                                             Cycles added
+===============================================  ==================
+L2 read hit, offered flit to response flit       1 (6 in all)
+outcome of a flit                                0
+response credit loop, at the bank                2 (register, pulse)
+request credit loop, at the bank                 0
+memory read, allocation to ``mem_rd_valid_o``    1
+write-back, A stage to ``mem_wb_valid_o``        1
+drain request                                    0
+detector events                                  1
+===============================================  ==================
+
+A buffered flit waits only while T is taken by replays, walk visits or a
+held access, so the figures hold for an idle bank. With one normal credit
+per CU (``xbar_depth`` 1) the bank can load a response for a CU again four
+cycles after the last one, when the crossbar's output register for that L1
+takes each flit in the cycle after it is written.
 
 L2 data array
 -------------
