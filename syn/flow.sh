@@ -6,7 +6,8 @@ declare -A rz_unit_parts=(
   [rz_l1]="rz_l1_wcb rz_l1_array rz_l1_miss rz_l1_issue rz_l1_front rz_l1_respond \
 rz_l1_sequencer rz_l1_fill rz_l1_drain"
   [rz_l2_bank]="rz_l2_tag_stage rz_l2_decide rz_l2_row_stage rz_l2_exec_stage rz_l2_mshr \
-rz_scope_detector rz_l2_walk rz_l2_tags rz_l2_rsp_queue rz_l2_wb_queue rz_l2_walk_turn"
+rz_scope_detector rz_l2_walk rz_l2_tags rz_l2_rsp_queue rz_l2_wb_queue rz_l2_walk_turn \
+rz_l2_req_input rz_l2_rsp_port"
   [rz_xbar]="rz_xbar_req_bank rz_xbar_rsp_cu"
 )
 

@@ -83,7 +83,7 @@ for unit in "$@"; do
   done < "$out/parts.txt"
   printf '%-18s %-22s %9s %9s %10s\n' "$unit" all "" "" "$(awk '{ print $1 }' "$out/cells.txt")"
   awk -v unit="$unit" '
-    $1 == "synthesis" { wall = $2 }
+    $1 == "synthesis" { wall += $2 }
     $1 == "lock_wait" { wall -= $2 }
     $1 ~ /^(synth_|modules|rams)/ && $3 > peak { peak = $3 }
     END { printf "%-18s synthesis %.0f minutes, largest Yosys run %.1f GB\n", unit, wall / 60, peak / 1048576 }' "$out/usage.txt"
