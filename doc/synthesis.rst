@@ -3,17 +3,21 @@ Synthesis and timing
 
 The design targets 400 MHz (a 2.5 ns clock) on ASAP7 at the slow corner (SS,
 0.63 V, 100 C) with the RVT cells. ``make synth`` synthesizes each of the
-five units whole (``rz_ctrl``, ``rz_mem_port``, ``rz_l1``, ``rz_l2_bank`` and
-``rz_xbar``) at the default configuration of 16 CUs and 8 banks. Each unit
-is placed globally and timed with the wires estimated from that placement.
-Every port carries an input or output delay from one budget rule, so a path
-that runs from one unit into the next is checked in two halves that together
-fit one cycle.
+five units (``rz_ctrl``, ``rz_mem_port``, ``rz_l1``, ``rz_l2_bank`` and
+``rz_xbar``) at the default configuration of 16 CUs and 8 banks, places it
+globally and times it with the wires estimated from that placement. Every
+signal between two units leaves a flop of the sender or enters a flop of the
+receiver (see Unit boundaries in the microarchitecture), so each unit can be
+timed alone. Every port carries an input or output delay from one budget
+rule, so a path that runs from one unit into the next is checked in two
+halves that together fit one cycle. The crossbar is too large for one
+OpenROAD run here and is timed in three runs, one bank column, one CU row
+and the glue around them.
 
 Flow
 ----
 
-``syn/synth.sh <unit> <dir> [part...]`` runs these steps:
+``syn/synth.sh <unit> <dir>`` runs these steps:
 
 1. Yosys reads ``rtl/rz_scc.f`` with ``read_slang``. slang gives every
    instance a module of its own, named after its path, so the crossbar's
@@ -38,6 +42,12 @@ Flow
    ``repair_timing -setup`` works on the worst paths, the wires are
    estimated again, and the final figures are reported.
 
+``syn/flow.sh`` holds the library set-up, the list of parts of each unit
+and the per-part synthesis. ``syn/synth.sh`` and the netlist build for
+simulation (``dv/gls/synth.sh``) both source it, so the netlist that is
+simulated is mapped from the same parts with the same libraries and ABC
+script as the one that is timed.
+
 .. list-table::
    :header-rows: 1
 
@@ -48,7 +58,7 @@ Flow
    * - ``rz_mem_port``
      - none
    * - ``rz_l1``
-     - ``rz_l1_array``, ``rz_l1_miss``, ``rz_l1_issue``, ``rz_l1_wcb``,
+     - ``rz_l1_wcb``, ``rz_l1_array``, ``rz_l1_miss``, ``rz_l1_issue``,
        ``rz_l1_front``, ``rz_l1_respond``, ``rz_l1_sequencer``,
        ``rz_l1_fill``, ``rz_l1_drain``
    * - ``rz_l2_bank``
@@ -57,12 +67,14 @@ Flow
        ``rz_scope_detector``, ``rz_l2_walk``, ``rz_l2_tags``,
        ``rz_l2_rsp_queue``, ``rz_l2_wb_queue``, ``rz_l2_walk_turn``
    * - ``rz_xbar``
-     - ``rz_xbar_req_bank`` (8 instances), ``rz_xbar_rsp_cu`` (16 instances)
+     - ``rz_xbar_req_bank`` (8 instances), ``rz_xbar_rsp_cu`` (16 instances),
+       each timed alone
 
-Splitting a unit into parts only bounds the memory of each Yosys run. The
-timing run sees the whole unit flat, with the glue and every path between
-two parts. We keep the instances of a part identical, which holds because
-identical units take their index as an input port, not a parameter.
+Splitting the L1 and the bank into parts only bounds the memory of each
+Yosys run. Their timing runs see the whole unit flat, with the glue and
+every path between two parts. We keep the instances of a part identical,
+which holds because identical units take their index as an input port, not
+a parameter.
 
 Global placement skips the quadratic initial placement and stops at 20%
 overflow on a 64 by 64 bin grid. With the defaults, the initial placement of
@@ -74,13 +86,77 @@ The clock is ideal. ``syn/unit.sdc`` keeps 100 ps of the cycle for setup as
 skew and jitter, and 60 ps for hold as skew. Hold is printed for reference
 only, because there is no clock tree and only the slow corner is read here.
 
-Every Yosys run is capped at 4 GB and two run at a time (``SYN_JOBS``). The
+Every Yosys run is capped at 4 GB (``syn/memcap.sh`` stops a run whose
+processes together hold more) and two run at a time (``SYN_JOBS``). The
 bank's data array (``rz_l2_data``) needs more, because of the write-retire
 buffer, so it runs capped at 14 GB while the unit holds the machine's lock
-for large runs. The OpenROAD runs of ``rz_l2_bank`` and ``rz_xbar`` take the
-same lock and cap, and the other units run OpenROAD under 4 GB. A unit gets
-50 minutes of tool time (``SYN_TIMEOUT``), not counting the wait for the
-lock.
+for large runs (``/tmp/rz-big.lock``). The OpenROAD runs of ``rz_l2_bank``
+take the same lock and cap, those of ``rz_xbar`` the lock and 8 GB, and the
+other units run OpenROAD under 4 GB. A unit gets 50 minutes of tool time
+(``SYN_TIMEOUT``) and the crossbar 100 minutes for its three runs
+(``SYN_TIMEOUT_rz_xbar``), not counting the wait for the lock.
+
+Crossbar by parts
+~~~~~~~~~~~~~~~~~
+
+At 16x8 ``rz_xbar`` maps to about 1.5 million cells, most of them in the
+crosspoint buffers. One OpenROAD run of the crossbar as it was before its
+second reserved request entry (1.16 million cells) stopped at 4.2 GB while
+it buffered the ports, and at the rate measured on the memory port its
+global placement alone would take over an hour. The crossbar is built from
+identical parts with little around them, so we time it in three runs, which
+``make synth SYN_UNITS=rz_xbar`` makes one after the other:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What is placed
+     - Budgets
+   * - ``rz_xbar_req_bank``
+     - one bank column: the 16 crosspoints of one bank, their arbiters and
+       the offer register
+     - the column's ports
+   * - ``rz_xbar_rsp_cu``
+     - one CU row: the 8 crosspoints of one L1 and its output register
+     - the row's ports
+   * - ``rz_xbar``
+     - the glue (``rz_xbar``, ``rz_xbar_req_net`` and ``rz_xbar_rsp_net``,
+       which decode the sends and route the credit pulses) with the 24 parts
+       as black boxes
+     - the crossbar's ports and every pin of the black boxes
+
+Every path of the crossbar lies inside a part, inside the glue, or between
+the glue and a part, so the three runs cover all of them. In the glue's run
+a part is a black box whose pins carry the part's own port budget
+(``syn/abstract.tcl`` writes a Liberty cell and a LEF abstract for it from
+``syn/budget.tcl``). An input pin must be reached the part's share of the
+cycle before the clock edge, and an output pin changes the part's share
+after the edge. A path that enters the crossbar at a port, passes the glue
+and ends in a part thus gets the crossbar's share at the port and the part's
+share at the pin, and the glue keeps what lies between. For example,
+``cu_req_valid_i`` is logic facing a flop (65%) and a column's
+``push_normal_i`` is logic facing logic (45%), so the send decode between
+them has 20% of the cycle, or 500 ps less the clock uncertainty.
+
+Most part ports are wired straight to a crossbar port, as a column's
+``push_flit_i`` is to ``cu_req_i``. Such a part port takes the class of the
+crossbar port, and its whole budget is checked in the part's run. The wire
+through the glue is then the wire between two units, for which the rule
+keeps a tenth of the cycle. The glue's run sets a false path from every
+crossbar port to the part pins on its net (and from part pins to the ports
+they drive) rather than check that wire against a budget of nothing. Paths
+from such a port to cells of the glue stay timed.
+
+A column is the largest of the three runs, about 140,000 cells from Yosys
+and 165,000 instances once buffered. OpenROAD places and times it at the
+full 16 CUs in 36 minutes with 1.4 GB, so no column is timed at a
+smaller configuration.
+
+The black boxes are small and the glue's die is sized to hold the
+crossbar's pins, so the wires between the glue and the parts are only as
+long as this placement makes them, which is shorter than in a placed
+crossbar.
 
 Port budgets
 ------------
@@ -88,10 +164,11 @@ Port budgets
 A port between two units carries paths that start in one unit and end in
 the other, so the cycle is shared between them. We call a side of a port
 *flop* when the port is driven straight from a flop or RAM, or goes straight
-into one, *logic* when gates sit between the port and the flops, and
-*through* when the port also reaches an output of its own unit through
-gates in the same cycle. A tenth of the cycle is kept for each wire between
-two units, and the rest is split by this rule:
+into one, and *logic* when gates sit between the port and the flops. The
+hold mux of a flop with an enable counts as part of the flop. Every port
+between two units is a flop on at least one side, and no path runs through a
+unit from an input to an output. A tenth of the cycle is kept for the wire
+between two units, and the rest is split by this rule:
 
 .. list-table::
    :header-rows: 1
@@ -108,53 +185,24 @@ two units, and the rest is split by this rule:
      - logic
      - 25%
      - 1,875 ps
-   * - logic
-     - logic
-     - 45%
-     - 1,375 ps
    * - flop
      - flop
      - 45%
      - 1,375 ps
    * - logic
-     - through
-     - 30%
-     - 1,750 ps
-   * - flop
-     - through
-     - 25%
-     - 1,875 ps
-   * - through
      - logic
-     - 60%
-     - 1,000 ps
-   * - through
-     - flop
-     - 65%
-     - 875 ps
+     - 45%
+     - 1,375 ps
 
 The external delay is the part of the cycle that the unit does not own, and
 it is set as the input delay of an input and the output delay of an output.
-For example, the L1's request flit (``xreq_o``) is read through the issue
-stage's registered pick, a mux over the WCB lines and the miss entries, so
-the L1 side is logic. The crossbar writes the flit straight into its
-crosspoint buffers, so that side is a flop. The L1 gets 65% of the cycle for
-its mux, and the crossbar 25% for the fan-out to its eight bank columns. The
-valid, bank and lane beside the flit come from flops in the L1 and feed the
-crossbar's send decode, so there the split is the other way around.
-
-A path through a unit crosses two wires between units. The memory port's
-write-back ready (``wb_ready_o``) is its arbiter's grant of the banks'
-``wb_valid_i``, so a bank's valid logic, the port's arbiter and the bank's
-ready logic share one cycle. The two bank sides get 30% each, the two wires
-10% each, and the port keeps 20% for the arbiter (2,500 ps less two external
-delays of 1,000 ps). Its other paths from ``wb_valid_i`` to flops get 60%.
-The bank's response channel is the other path of this kind, from the
-crossbar's credit flops through the bank's response select to the crossbar's
-send decode. We found the paths through a unit in the elaborated design
-before mapping (every input that reaches an output through gates), and the
-timing runs of the memory port and the control block report the same
-paths.
+For example, the crossbar sends the bank its offer from the offer register,
+and the bank takes the flit into its input buffer or straight into its tag
+stage, so the bank's ``xreq_i`` is logic facing a flop and gets 65% of the
+cycle, and the crossbar's ``bank_req_o`` gets 25% for the wire from its
+flop. Two logic sides meet only between the crossbar's glue and its parts
+(see Crossbar by parts). The classes that gave a path through a unit its
+own share (*through*) left the rule with the registered boundaries.
 
 The minimum delays are 30 ps at an input, about the fastest clock to output
 of a flop at the fast corner, and 0 ps at an output, where the far flop's
@@ -179,152 +227,222 @@ readies low until reset ends are not counted.
      - Ports
      - Class
    * - ``rz_l1``
-     - ``cu_req_i``, ``cu_req_ready_o``
-     - through
+     - ``cu_req_ready_o``
+     - flop
    * - ``rz_l1``
-     - ``cu_req_valid_i``, ``cu_rsp_valid_o``, ``cu_rsp_o``
+     - ``cu_req_valid_i``, ``cu_req_i``, ``cu_rsp_valid_o``, ``cu_rsp_o``
      - logic
    * - ``rz_mem_port``
      - ``axi_req_o``, ``axi_rsp_i``
      - logic
    * - ``rz_ctrl``
-     - ``apb_req_i``, ``apb_rsp_o``
-     - through
+     - ``apb_rsp_o``
+     - flop
    * - ``rz_ctrl``
-     - ``irq_o``
+     - ``apb_req_i``, ``irq_o``
      - logic
 
 The ports between units are listed below with the driving unit first. The
-shares are in percent of the cycle.
+shares are in percent of the cycle. Where the table gives logic for a side
+that registers the signal behind a select (the memory port's input buffers
+take ``rd_i`` and ``wb_i`` through a two-way select, for example), the flop
+on the other side gets the smaller share, which it meets with room to spare.
 
 .. csv-table::
    :header: Driver, Port, Class, Receiver, Port, Class, Driver share, Receiver share
 
    ``rz_l1``, ``xreq_valid_o``, flop, ``rz_xbar``, ``cu_req_valid_i``, logic, 25, 65
-   ``rz_l1``, ``xreq_o``, logic, ``rz_xbar``, ``cu_req_i``, flop, 65, 25
+   ``rz_l1``, ``xreq_o``, flop, ``rz_xbar``, ``cu_req_i``, flop, 45, 45
    ``rz_l1``, ``xreq_bank_o``, flop, ``rz_xbar``, ``cu_req_bank_i``, logic, 25, 65
    ``rz_l1``, ``xreq_lane_o``, flop, ``rz_xbar``, ``cu_req_lane_i``, logic, 25, 65
-   ``rz_xbar``, ``cu_req_credit_normal_o``, flop, ``rz_l1``, ``xreq_credit_normal_i``, logic, 25, 65
-   ``rz_xbar``, ``cu_req_credit_reserved_o``, flop, ``rz_l1``, ``xreq_credit_reserved_i``, logic, 25, 65
-   ``rz_xbar``, ``cu_rsp_valid_o``, flop, ``rz_l1``, ``xrsp_valid_i``, logic, 25, 65
-   ``rz_xbar``, ``cu_rsp_o``, flop, ``rz_l1``, ``xrsp_i``, logic, 25, 65
+   ``rz_xbar``, ``cu_req_credit_normal_o``, flop, ``rz_l1``, ``xreq_credit_normal_i``, flop, 45, 45
+   ``rz_xbar``, ``cu_req_credit_reserved_o``, flop, ``rz_l1``, ``xreq_credit_reserved_i``, flop, 45, 45
+   ``rz_xbar``, ``cu_rsp_valid_o``, flop, ``rz_l1``, ``xrsp_valid_i``, flop, 45, 45
+   ``rz_xbar``, ``cu_rsp_o``, flop, ``rz_l1``, ``xrsp_i``, flop, 45, 45
    ``rz_xbar``, ``bank_req_valid_o``, flop, ``rz_l2_bank``, ``xreq_valid_i``, logic, 25, 65
    ``rz_xbar``, ``bank_req_o``, flop, ``rz_l2_bank``, ``xreq_i``, logic, 25, 65
    ``rz_xbar``, ``bank_req_lane_o``, flop, ``rz_l2_bank``, ``xreq_lane_i``, logic, 25, 65
-   ``rz_xbar``, ``bank_rsp_credit_normal_o``, flop, ``rz_l2_bank``, ``xrsp_credit_normal_i``, through, 25, 65
-   ``rz_xbar``, ``bank_rsp_credit_reserved_o``, flop, ``rz_l2_bank``, ``xrsp_credit_reserved_i``, through, 25, 65
-   ``rz_l2_bank``, ``xreq_ready_o``, logic, ``rz_xbar``, ``bank_req_ready_i``, logic, 45, 45
-   ``rz_l2_bank``, ``xreq_done_valid_o``, logic, ``rz_xbar``, ``bank_done_valid_i``, logic, 45, 45
+   ``rz_xbar``, ``bank_rsp_credit_normal_o``, flop, ``rz_l2_bank``, ``xrsp_credit_normal_i``, flop, 45, 45
+   ``rz_xbar``, ``bank_rsp_credit_reserved_o``, flop, ``rz_l2_bank``, ``xrsp_credit_reserved_i``, flop, 45, 45
+   ``rz_l2_bank``, ``xreq_ready_o``, flop, ``rz_xbar``, ``bank_req_ready_i``, logic, 25, 65
+   ``rz_l2_bank``, ``xreq_done_valid_o``, flop, ``rz_xbar``, ``bank_done_valid_i``, logic, 25, 65
    ``rz_l2_bank``, ``xreq_done_cu_o``, flop, ``rz_xbar``, ``bank_done_cu_i``, logic, 25, 65
    ``rz_l2_bank``, ``xreq_done_lane_o``, flop, ``rz_xbar``, ``bank_done_lane_i``, logic, 25, 65
    ``rz_l2_bank``, ``xreq_done_retry_o``, flop, ``rz_xbar``, ``bank_done_retry_i``, logic, 25, 65
-   ``rz_l2_bank``, ``xrsp_valid_o``, through, ``rz_xbar``, ``bank_rsp_valid_i``, logic, 60, 30
-   ``rz_l2_bank``, ``xrsp_o``, through, ``rz_xbar``, ``bank_rsp_i``, flop, 65, 25
-   ``rz_l2_bank``, ``xrsp_cu_o``, through, ``rz_xbar``, ``bank_rsp_cu_i``, logic, 60, 30
-   ``rz_l2_bank``, ``xrsp_lane_o``, through, ``rz_xbar``, ``bank_rsp_lane_i``, logic, 60, 30
-   ``rz_l2_bank``, ``mem_rd_valid_o``, logic, ``rz_mem_port``, ``rd_valid_i``, through, 30, 60
-   ``rz_l2_bank``, ``mem_rd_o``, logic, ``rz_mem_port``, ``rd_i``, logic, 45, 45
-   ``rz_l2_bank``, ``mem_wb_valid_o``, logic, ``rz_mem_port``, ``wb_valid_i``, through, 30, 60
-   ``rz_l2_bank``, ``mem_wb_o``, logic, ``rz_mem_port``, ``wb_i``, logic, 45, 45
-   ``rz_l2_bank``, ``mem_drain_req_o``, logic, ``rz_mem_port``, ``drain_req_i``, logic, 45, 45
-   ``rz_mem_port``, ``rd_ready_o``, through, ``rz_l2_bank``, ``mem_rd_ready_i``, logic, 60, 30
-   ``rz_mem_port``, ``fill_valid_o``, logic, ``rz_l2_bank``, ``mem_fill_valid_i``, logic, 45, 45
-   ``rz_mem_port``, ``fill_o``, flop, ``rz_l2_bank``, ``mem_fill_i``, flop, 45, 45
-   ``rz_mem_port``, ``wb_ready_o``, through, ``rz_l2_bank``, ``mem_wb_ready_i``, logic, 60, 30
+   ``rz_l2_bank``, ``xrsp_valid_o``, flop, ``rz_xbar``, ``bank_rsp_valid_i``, logic, 25, 65
+   ``rz_l2_bank``, ``xrsp_o``, flop, ``rz_xbar``, ``bank_rsp_i``, flop, 45, 45
+   ``rz_l2_bank``, ``xrsp_cu_o``, flop, ``rz_xbar``, ``bank_rsp_cu_i``, logic, 25, 65
+   ``rz_l2_bank``, ``xrsp_lane_o``, flop, ``rz_xbar``, ``bank_rsp_lane_i``, logic, 25, 65
+   ``rz_l2_bank``, ``mem_rd_valid_o``, flop, ``rz_mem_port``, ``rd_valid_i``, logic, 25, 65
+   ``rz_l2_bank``, ``mem_rd_o``, flop, ``rz_mem_port``, ``rd_i``, logic, 25, 65
+   ``rz_l2_bank``, ``mem_wb_valid_o``, flop, ``rz_mem_port``, ``wb_valid_i``, logic, 25, 65
+   ``rz_l2_bank``, ``mem_wb_o``, flop, ``rz_mem_port``, ``wb_i``, logic, 25, 65
+   ``rz_l2_bank``, ``mem_drain_req_o``, flop, ``rz_mem_port``, ``drain_req_i``, logic, 25, 65
+   ``rz_mem_port``, ``rd_ready_o``, flop, ``rz_l2_bank``, ``mem_rd_ready_i``, logic, 25, 65
+   ``rz_mem_port``, ``fill_valid_o``, flop, ``rz_l2_bank``, ``mem_fill_valid_i``, logic, 25, 65
+   ``rz_mem_port``, ``fill_o``, flop, ``rz_l2_bank``, ``mem_fill_i``, logic, 25, 65
+   ``rz_mem_port``, ``wb_ready_o``, flop, ``rz_l2_bank``, ``mem_wb_ready_i``, logic, 25, 65
    ``rz_mem_port``, ``drain_done_o``, flop, ``rz_l2_bank``, ``mem_drain_done_i``, logic, 25, 65
-   ``rz_l2_bank``, ``err_valid_o``, logic, ``rz_ctrl``, ``bank_err_valid_i``, logic, 45, 45
-   ``rz_l2_bank``, ``err_addr_o``, flop, ``rz_ctrl``, ``bank_err_addr_i``, logic, 25, 65
-   ``rz_l2_bank``, ``err_cu_o``, flop, ``rz_ctrl``, ``bank_err_cu_i``, logic, 25, 65
+   ``rz_l2_bank``, ``err_valid_o``, logic, ``rz_ctrl``, ``bank_err_valid_i``, flop, 65, 25
+   ``rz_l2_bank``, ``err_addr_o``, logic, ``rz_ctrl``, ``bank_err_addr_i``, flop, 65, 25
+   ``rz_l2_bank``, ``err_cu_o``, logic, ``rz_ctrl``, ``bank_err_cu_i``, flop, 65, 25
    ``rz_l2_bank``, ``maint_done_o``, flop, ``rz_ctrl``, ``bank_maint_done_i``, logic, 25, 65
-   ``rz_l2_bank``, ``event_promotion_o``, logic, ``rz_ctrl``, ``event_promotion_i``, flop, 65, 25
-   ``rz_l2_bank``, ``event_drain_cmd_o``, through, ``rz_ctrl``, ``event_drain_cmd_i``, flop, 65, 25
-   ``rz_l2_bank``, ``event_evict_pending_o``, logic, ``rz_ctrl``, ``event_evict_pending_i``, flop, 65, 25
+   ``rz_l2_bank``, ``event_promotion_o``, flop, ``rz_ctrl``, ``event_promotion_i``, flop, 45, 45
+   ``rz_l2_bank``, ``event_drain_cmd_o``, flop, ``rz_ctrl``, ``event_drain_cmd_i``, flop, 45, 45
+   ``rz_l2_bank``, ``event_evict_pending_o``, flop, ``rz_ctrl``, ``event_evict_pending_i``, flop, 45, 45
    ``rz_ctrl``, ``bank_maint_req_o``, flop, ``rz_l2_bank``, ``maint_req_i``, logic, 25, 65
-   ``rz_ctrl``, ``bank_maint_invalidate_o``, flop, ``rz_l2_bank``, ``maint_invalidate_i``, flop, 45, 45
-   ``rz_mem_port``, ``rd_err_valid_o``, flop, ``rz_ctrl``, ``port_rd_err_valid_i``, logic, 25, 65
-   ``rz_mem_port``, ``rd_err_addr_o``, flop, ``rz_ctrl``, ``port_rd_err_addr_i``, logic, 25, 65
-   ``rz_mem_port``, ``wr_err_valid_o``, flop, ``rz_ctrl``, ``port_wr_err_valid_i``, logic, 25, 65
-   ``rz_mem_port``, ``wr_err_addr_o``, flop, ``rz_ctrl``, ``port_wr_err_addr_i``, logic, 25, 65
-   ``rz_ctrl``, ``cfg_wcb_high_water_o``, logic, ``rz_l1``, ``cfg_wcb_high_water_i``, logic, 45, 45
-   ``rz_ctrl``, ``cfg_wcb_age_limit_o``, flop, ``rz_l1``, ``cfg_wcb_age_limit_i``, logic, 25, 65
+   ``rz_ctrl``, ``bank_maint_invalidate_o``, flop, ``rz_l2_bank``, ``maint_invalidate_i``, logic, 25, 65
+   ``rz_mem_port``, ``rd_err_valid_o``, flop, ``rz_ctrl``, ``port_rd_err_valid_i``, flop, 45, 45
+   ``rz_mem_port``, ``rd_err_addr_o``, flop, ``rz_ctrl``, ``port_rd_err_addr_i``, flop, 45, 45
+   ``rz_mem_port``, ``wr_err_valid_o``, flop, ``rz_ctrl``, ``port_wr_err_valid_i``, flop, 45, 45
+   ``rz_mem_port``, ``wr_err_addr_o``, flop, ``rz_ctrl``, ``port_wr_err_addr_i``, flop, 45, 45
+   ``rz_ctrl``, ``cfg_wcb_high_water_o``, flop, ``rz_l1``, ``cfg_wcb_high_water_i``, flop, 45, 45
+   ``rz_ctrl``, ``cfg_wcb_age_limit_o``, flop, ``rz_l1``, ``cfg_wcb_age_limit_i``, flop, 45, 45
    ``rz_ctrl``, ``l1_flush_req_o``, flop, ``rz_l1``, ``flush_req_i``, logic, 25, 65
-   ``rz_ctrl``, ``l1_inval_req_o``, logic, ``rz_l1``, ``inval_req_i``, logic, 45, 45
+   ``rz_ctrl``, ``l1_inval_req_o``, flop, ``rz_l1``, ``inval_req_i``, logic, 25, 65
    ``rz_l1``, ``flush_done_o``, flop, ``rz_ctrl``, ``l1_flush_done_i``, logic, 25, 65
 
-Results
--------
-
-The figures below come from ``make synth``, which prints them with
-``syn/report.sh`` from the reports in ``build/syn/<unit>``, except where the
-notes under the table say otherwise. The slack as
-placed is the worst setup slack with the placement's wires before buffering
-and sizing, where single gates still drive hundreds of loads. The worst
-setup slack and the total negative slack are those after ``repair_timing``.
-The peak memory is that of the largest single Yosys or OpenROAD run, and the
-time is the wall-clock time of the unit on the shared machine, less any wait
-for the lock. The machine's load average was between 10 and 30 on 8 cores
-while these ran.
+The crossbar's parts have budgets of their own for their timing runs. A part
+port wired straight to a crossbar port takes that port's class. The send
+decode in the glue drives the push strobes, so those are logic on both
+sides.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Part
+     - Ports
+     - Class
+     - Far side
+   * - ``rz_xbar_req_bank``
+     - ``push_normal_i``, ``push_reserved_i``
+     - logic
+     - logic (send decode)
+   * - ``rz_xbar_req_bank``
+     - ``push_flit_i``
+     - flop
+     - flop (``cu_req_i``)
+   * - ``rz_xbar_req_bank``
+     - ``req_valid_o``, ``req_o``, ``req_lane_o``
+     - flop
+     - logic (``bank_req_*``)
+   * - ``rz_xbar_req_bank``
+     - ``req_ready_i``, ``done_valid_i``, ``done_cu_i``, ``done_lane_i``,
+       ``done_retry_i``
+     - logic
+     - flop (``bank_req_ready_i``, ``bank_done_*``)
+   * - ``rz_xbar_req_bank``
+     - ``credit_normal_o``, ``credit_reserved_o``
+     - flop
+     - flop (``cu_req_credit_*``)
+   * - ``rz_xbar_rsp_cu``
+     - ``push_normal_i``, ``push_reserved_i``
+     - logic
+     - logic (send decode)
+   * - ``rz_xbar_rsp_cu``
+     - ``push_flit_i``
+     - flop
+     - flop (``bank_rsp_i``)
+   * - ``rz_xbar_rsp_cu``
+     - ``rsp_valid_o``, ``rsp_o``, ``credit_normal_o``, ``credit_reserved_o``
+     - flop
+     - flop (``cu_rsp_*``, ``bank_rsp_credit_*``)
+
+Results
+-------
+
+The figures below come from ``make synth`` on the tree in which the memory
+port, the control block and the crossbar have their registered boundaries,
+and the L1 and the bank do not yet. ``syn/report.sh`` prints them from the
+reports in ``build/syn/<unit>``. The cells are the instances of the timing
+run after ``repair_timing``, port buffers included, and the area leaves out
+the RAM black boxes. The slack after ``repair_design`` is the sized state,
+before ``repair_timing`` works on the worst paths. The time is the
+wall-clock time of the run on the shared machine, and the peak memory that
+of the run's OpenROAD process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Make target
      - Cells
-     - RAM black boxes
-     - Area without RAMs (um2)
-     - Slack as placed (ps)
-     - Worst setup slack (ps)
+     - Area (um2)
+     - Slack after ``repair_design`` (ps)
+     - Slack after ``repair_timing`` (ps)
      - Total negative slack (ps)
      - Failing endpoints
      - Peak memory (GB)
      - Time (min)
      - Worst path
    * - ``rz_ctrl``
-     - 3,977
+     - ``make synth SYN_UNITS="rz_ctrl rz_mem_port"``
+     - 5,086
+     - 713
+     - +102.9
+     - +102.9
      - 0
-     - 423
-     - -2,031.5
-     - -6.4
-     - -26.0
-     - 7
+     - 0
      - 0.2
      - 1
-     - ``bank_err_valid_i[7]`` to ``capture_addr_q_$_DFFE_PN0P__Q_16/D``
+     - ``apb_req_i[0]`` to ``event_count_q``
    * - ``rz_mem_port``
-     - 40,444
-     - 3
-     - 5,624
-     - -6,984.0
-     - -79.5
-     - -1,112.4
-     - 41
-     - 0.6
-     - 2
-     - ``wb_valid_i[0]`` to ``wb_ready_o[1]``
+     - ``make synth SYN_UNITS="rz_ctrl rz_mem_port"``
+     - 54,645
+     - 7,583
+     - -57.7
+     - +17.1
+     - 0
+     - 0
+     - 0.5
+     - 4
+     - ``u_rd.check_q`` to ``u_rd.park_mask_q``
+   * - ``rz_xbar`` glue
+     - ``make synth SYN_UNITS=rz_xbar``
+     - 29,819
+     - 2,489
+     - -141.3
+     - -20.6
+     - -2,970.2
+     - 221
+     - 1.0
+     - 5
+     - ``cu_req_lane_i[0]`` to ``u_req_net.g_bank[1].u_bank/push_normal_i[15]``
+   * - ``rz_xbar_rsp_cu``
+     - ``make synth SYN_UNITS=rz_xbar``
+     - 28,022
+     - 3,899
+     - -212.9
+     - +11.7
+     - 0
+     - 0
+     - 0.4
+     - 4
+     - ``push_normal_i[4]`` to ``g_bank[4].u_xpoint/u_normal/storage_q``
+   * - ``rz_xbar_req_bank``
+     - ``make synth SYN_UNITS=rz_xbar``
+     - 165,532
+     - 24,808
+     - -818.5
+     - -79.0
+     - -254,903.7
+     - 6,762
+     - 1.4
+     - 36
+     - ``push_reserved_i[15]`` to ``g_cu[15].u_xpoint/g_reserved_payload.u_reserved/storage_q[0]``
    * - ``rz_l1``
-     - 212,217
-     - 2
-     - 28,494
-     - -201,438.4
-     - -2,868.8
-     - -29,523,376.0
-     - 37,556
-     - 3.4
-     - 44
-     - ``cfg_wcb_age_limit_i[1]`` to ``u_issue/g_queue[3].u_normal/storage_q[12]``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``rz_l2_bank``
-     - 365,302
-     - 18
-     - 47,059
-     - -105,762.8
-     - -2,834.4
-     - -45,298,900.0
-     - 34,872
-     - 5.1
-     - 25
-     - ``u_rsp_queue/valid_q`` to ``xreq_ready_o``
-   * - ``rz_xbar``
-     - not finished
+     - not run
      -
      -
      -
@@ -335,190 +453,102 @@ while these ran.
      -
      -
 
-``rz_l1`` does not fit its 50 minutes in ``make synth`` under this load.
-Yosys took 37 of them, nearly all in the write-combining buffer
-(``rz_l1_wcb``, 3.4 GB), which took 18 minutes in another run on the same
-machine under a lighter load. That left 13 minutes for OpenROAD, so we
-stopped the run there and ran the OpenROAD step by hand on the same
-netlists with the same steps. Its ``repair_timing`` had made no
-progress past its first report after 15 minutes and was stopped, so the row
-above comes from a second run by hand that stops after ``repair_design``
-(7.5 minutes, 1.7 GB). Its time is the Yosys wall time plus that run. The
-L1 misses 2.5 ns by nearly 3 ns with wires counted, against 1.1 ps in the
-earlier flow without wires. Its worst path between flops, from the WCB
-state (``u_wcb/state_q``) to an issue queue's storage, misses by 1,911 ps.
-
-``rz_l2_bank`` is timed whole, with its glue and the paths between its
-parts. Its data array (``rz_l2_data``) took 5.1 GB in Yosys, so it ran
-under the lock, and the unit waited 18 minutes for it. The row gives the
-figures after ``repair_design`` from the report's ``sized`` section (2.6 GB
-in OpenROAD). ``repair_timing`` had made no progress past its first report
-after 10 minutes, and we stopped it so that the lock was free for other
-runs. The time is up to the sized report. The worst path runs from the
-response queue's valid flags through the tag stage to the bank's request
-ready, across two parts, a path that no earlier run could see.
-
-``rz_xbar`` is not timed whole. We ran ``syn/synth.sh`` on it once, after
-the crosspoint buffers were cut down to the fields they carry and to one
-normal-lane entry, with OpenROAD capped at 4 GB and without the lock. Yosys
-synthesized it in 4.3 minutes as 8 bank columns of 100,619 cells, 16 CU rows
-of 21,710 cells and 5,441 cells of glue. OpenROAD, capped at 4 GB, linked
-the 1,157,729 instances, set up the floorplan and placed the 28,794 pins in
-18.6 minutes, and was stopped at 4.2 GB while it buffered the ports. A run
-capped at 14 GB was not made, because the machine's lock for large runs was
-busy with other runs, the bank's among them, and because at the rate measured
-on the memory port (about 4 ms per cell under this load) the global
-placement alone would take about 80 minutes, over the 50-minute limit. So
-the crossbar's network-level decode, arbiters and credit counters, and every
-path through it, are not checked. The crossbar as it was before the cut
-(about 2.4 million cells) was not run with this flow.
-
-Paths between units
--------------------
-
-The timing report of each unit ends with the worst path through every port
-group (lines starting with ``port``). A negative slack there means that the
-unit's side of a path between units does not fit its share of the cycle.
-These port groups miss their budget. The L1's and the bank's figures are
-after ``repair_design`` only, so ``repair_timing`` would close part of them,
-but not most of them.
+Yosys maps the units to these cells, each part counted once per instance:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Glue
+     - Parts
+     - Total
+   * - ``rz_ctrl``
+     - 4,079
+     -
+     - 4,079
+   * - ``rz_mem_port``
+     - 47,972
+     -
+     - 47,972
+   * - ``rz_xbar``
+     - 722
+     - ``rz_xbar_req_bank`` 8 x 140,827, ``rz_xbar_rsp_cu`` 16 x 21,766
+     - 1,475,594
+
+Both small units meet 400 MHz with every port group inside its budget. The
+memory port's worst path after ``repair_design`` runs from the read path's
+hazard check (``u_rd.check_q``) into the parked-read mask, and
+``repair_timing`` closes it. The control block's is the APB write of an
+event counter, from the registered address decode through the counter's add.
+
+The crossbar's row meets its budget. The glue misses by 20.6 ps on the send
+decode, which has 20% of the cycle between the crossbar's 65% at
+``cu_req_lane_i`` and the column's 45% at ``push_normal_i``, less the clock
+uncertainty, and which fans out to every column across a die of 436 um. The
+column misses by 79.0 ps on the same path inside it, from a push strobe to
+the crosspoint entries it enables (see Paths between units).
+
+Before the registered boundaries, ``rz_l1`` and ``rz_l2_bank`` missed 2.5 ns
+by about 2.9 ns after ``repair_design``, mostly on paths between units that
+the boundary registers now cut. Neither has been run with its registered
+boundaries, because their RTL was not merged in time for a run.
+
+Paths between units
+-------------------
+
+The timing report of each run ends with the worst path through every port
+group (lines starting with ``port``) and, in the crossbar glue's run, through
+every group of part pins (``pin``), each with the number of cells on it. A
+negative slack there means that the unit's side of a path between units does
+not fit its share of the cycle. A flop side shows two to four cells (the
+port buffer, a buffer or inverter, and the flop), which confirms the class
+of every flop port of the runs above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
      - Port group
      - Classes
      - Slack (ps)
      - Worst path
      - Fix
-   * - ``rz_l1``
-     - ``xreq_o``
-     - logic, facing flop
-     - -829.4
-     - ``u_issue/out_miss_q`` to ``xreq_o[7]``
-     - The request flit is read through the issue stage's registered pick
-       and goes straight to the crossbar's crosspoint buffers. The read
-       through the WCB lines and miss entries needs more than its 65%, so
-       the flit itself must be registered in the L1 (``rz_l1_issue``).
-   * - ``rz_l1``
-     - ``xrsp_i``, ``xrsp_valid_i``
-     - logic, facing flop
-     - -1,983.9
-     - ``xrsp_i[516]`` to ``u_array/g_tag[2].u_tag_ram/memory_q[32]``
-     - A response reaches the write of the flop-based tag RAM in one cycle.
-       It needs a register on the L1 side, because the crossbar already
-       drives it from a flop.
-   * - ``rz_l1``
-     - ``cu_req_i``, ``cu_req_valid_i``
-     - through, facing flop
-     - -1,535.2
-     - ``cu_req_i[761]`` to ``u_array/g_tag[2].u_tag_ram/memory_q[32]``
-     - The same tag RAM write, from a CU request. The fix is inside the L1
-       (the tag RAM's write path), not at the port.
-   * - ``rz_l1``
-     - ``xreq_credit_normal_i``, ``xreq_credit_reserved_i``
-     - logic, facing flop
-     - -1,234.5
-     - ``xreq_credit_reserved_i[0]`` to ``u_miss/sent_q``
-     - A credit reaches the miss table's sent flags through the issue
-       stage's pick in one cycle. Registering the credits in the L1 costs
-       one cycle of credit return.
-   * - ``rz_l1``
-     - ``cfg_wcb_age_limit_i``, ``cfg_wcb_high_water_i``
-     - logic, facing flop and logic
-     - -2,868.8
-     - ``cfg_wcb_age_limit_i[1]`` to ``u_issue/g_queue[3].u_normal/storage_q[12]``
-     - The age compare of every WCB line feeds the drain pick and the push
-       into an issue queue in the same cycle, the same logic as the L1's
-       worst path between flops. Registering the aged flags in
-       ``rz_l1_wcb`` removes the configuration ports from it.
-   * - ``rz_l1``
-     - ``cu_req_ready_o``
-     - through, facing flop
-     - -238.5
-     - ``u_miss/state_q`` to ``cu_req_ready_o``
-     - The ready is decoded from the miss table's state. It must come from
-       a flop.
-   * - ``rz_l2_bank``
-     - ``xreq_ready_o``
-     - logic, facing logic
-     - -2,834.4
-     - ``u_rsp_queue/valid_q`` to ``xreq_ready_o``
-     - The request ready is worked out from the response queue's and the
-       pipeline's state in the cycle it is sent. It must come from a flop,
-       for example a ready that is asserted only while the bank is sure to
-       take one more request.
-   * - ``rz_l2_bank``
-     - ``xrsp_credit_normal_i`` to ``xrsp_o``, ``xrsp_cu_o``
-     - through, facing flop and logic
-     - -1,789.0
-     - ``xrsp_credit_normal_i[13]`` to ``xrsp_o[10]``
-     - A credit selects the response queue's head and the drain command in
-       the same cycle as the crossbar's send decode. The response flit, CU
-       and valid must be registered in the bank, which makes the bank side
-       of this channel a flop.
-   * - ``rz_l2_bank``
-     - ``mem_rd_valid_o``, ``mem_rd_o``
-     - logic, facing through and logic
-     - -2,121.7
-     - ``u_mshr/u_rd_fifo/read_ptr_q`` to ``mem_rd_valid_o``
-     - The MSHR's read FIFO is read through its pointer straight to the
-       memory port, whose arbiter answers in the same cycle. The FIFO's
-       head must be registered.
-   * - ``rz_l2_bank``
-     - ``event_promotion_o``, ``event_evict_pending_o``
-     - logic, facing flop
-     - -1,561.2
-     - ``u_tags/lookup_sub_q`` to ``event_evict_pending_o``
-     - The events are decoded from the tag lookup in the same cycle. They
-       only feed counters, so they can be registered in the bank.
-   * - ``rz_l2_bank``
-     - ``mem_wb_o``, ``mem_wb_valid_o``, ``event_drain_cmd_o``
-     - logic or through
-     - -254.6
-     - ``xrsp_credit_reserved_i[1]`` to ``event_drain_cmd_o``
-     - Smaller misses of the same kind, which the fixes above for the
-       response channel and a registered write-back head remove.
-   * - ``rz_l2_bank``
-     - ``rst_ni``
-     - flop, facing flop
-     - -23.1
-     - ``rst_ni`` to ``u_detector/table_q``
-     - The reset's recovery check across the placed bank. A reset tree
-       built with the clock tree, or one more synchronizer stage per bank,
-       covers it.
-   * - ``rz_mem_port``
-     - ``wb_valid_i`` to ``wb_ready_o``
-     - through, facing logic
-     - -79.5
-     - ``wb_valid_i[0]`` to ``wb_ready_o[1]``
-     - The write-back queue's ready is its round-robin grant of the two
-       banks' valids (``rz_mem_wbq``), and the grant also drives the queue's
-       write enables, which adds buffering to the path. The grant must come
-       from flops, for example a registered offer to the bank whose turn it
-       is, so that no path runs through the port.
-   * - ``rz_ctrl``
-     - ``bank_err_valid_i``
-     - logic, facing logic
-     - -6.4
-     - ``bank_err_valid_i[7]`` to ``capture_addr_q``
-     - The eight banks' and four ports' error valids pick the captured
-       address and CU through about 20 gates and buffers. Registering the
-       error inputs in ``rz_ctrl`` before the pick costs one cycle of
-       capture latency.
-   * - ``rz_ctrl``
-     - ``apb_req_i``
-     - through, facing flop
-     - -5.1
-     - ``apb_req_i[48]`` to ``event_count_q``
-     - A write that clears an event counter decodes the address and feeds
-       the clear into the counter's 32-bit add in the same cycle. Decoding
-       the address in the APB setup phase, a cycle before the write takes
-       effect, removes the decode from the path.
+   * - ``rz_xbar`` glue
+     - ``cu_req_valid_i``, ``cu_req_bank_i``, ``cu_req_lane_i``, and the
+       columns' ``push_normal_i``
+     - logic facing flop, logic facing logic
+     - -20.6
+     - ``cu_req_lane_i[0]`` to ``u_req_net.g_bank[1].u_bank/push_normal_i[15]``,
+       7 cells
+     - The send decode of the request network fans out from every L1 to all
+       eight columns. Decoding the bank and lane in each column, next to its
+       crosspoints, leaves the glue only wires.
+   * - ``rz_xbar`` glue
+     - ``bank_rsp_valid_i``, ``bank_rsp_cu_i``, ``bank_rsp_lane_i``, and the
+       rows' ``push_normal_i`` and ``push_reserved_i``
+     - logic facing flop, logic facing logic
+     - -19.6
+     - ``bank_rsp_cu_i[13]`` to ``u_rsp_net.g_cu[9].u_cu/push_reserved_i[4]``,
+       8 cells
+     - The same on the response network, from every bank to all 16 rows.
+   * - ``rz_xbar_req_bank``
+     - ``push_normal_i``, ``push_reserved_i``
+     - logic facing logic
+     - -79.0 and -76.1
+     - ``push_reserved_i[15]`` to
+       ``g_cu[15].u_xpoint/g_reserved_payload.u_reserved/storage_q[0]``,
+       15 cells, and ``push_normal_i[5]`` to
+       ``g_cu[5].u_xpoint/u_normal/storage_q[0]``, 18 cells
+     - A push strobe enables every bit of a crosspoint entry (about 650 for
+       the normal lane), so it drives a buffer tree of several levels before
+       the hold muxes, about 1,200 ps in all. Moving the send decode into the
+       column gives the column the crossbar's whole 65% (1,625 ps) for the
+       decode and the tree, without a cycle more in the credit loop.
 
-The read handshake of the memory port (``rd_valid_i`` to ``rd_ready_o``) has
-the same shape as the write-back one and meets its 20% by 84.6 ps.
+The memory port's and the control block's port groups all meet their
+budgets, the tightest being the control block's ``apb_req_i`` at +102.9 ps
+and the memory port's ``fill_valid_o`` at +239.6 ps. The row's tightest is
+``push_normal_i`` at +11.7 ps.
 
 Earlier timing fixes
 --------------------
@@ -535,8 +565,7 @@ L1 issue stage (``rz_l1_issue``)
    the cycle it was sent in before. A picked WCB line is closed and waits for
    its ack, and the miss fields read there do not change while the request is
    out, so the flit is the same. The fence step and its order can change, so
-   they are taken at the pick. This is why the L1's request flit is a logic
-   port in the budget.
+   they are taken at the pick.
 
 Outstanding-write table (``rz_mem_owt``)
    The lowest free slot of the 128-entry table was found with a loop, which
@@ -546,22 +575,19 @@ Outstanding-write table (``rz_mem_owt``)
 Open items
 ----------
 
-The crossbar is not timed whole (see above). Its ports' budgets are in
-``syn/budget.tcl`` all the same, so the units on the other side of it are
-checked against their shares. The bank and the L1 have figures after
-``repair_design`` only.
+The L1 and the bank have not been run with their registered boundaries.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.
 
 The wire between two units is only a tenth of the cycle in the budget. No
 run places two units together, so a long wire between them is not measured.
+The same holds for the wires between the crossbar's glue and its parts.
 
 ``repair_timing`` repairs only the worst paths, so the total negative slack
 and the count of failing endpoints are larger than a full repair would leave.
 
-The port classes were found in the elaborated design and read in the RTL for
-the L1's request flit, the memory port's handshakes and the bank's response
-channel. ``rz_budget_apply`` finds a port that is missing from the table, but
-not a port whose class has changed, so the table must be kept up to date with
-the RTL.
+``rz_budget_apply`` finds a port that is missing from the table, but not a
+port whose class has changed, so the table must be kept up to date with the
+RTL. The cell count on each port group's worst path shows a class that no
+longer fits.
