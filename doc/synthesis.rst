@@ -65,7 +65,8 @@ script as the one that is timed.
      - ``rz_l2_tag_stage``, ``rz_l2_decide``, ``rz_l2_row_stage``,
        ``rz_l2_exec_stage``, ``rz_l2_data``, ``rz_l2_mshr``,
        ``rz_scope_detector``, ``rz_l2_walk``, ``rz_l2_tags``,
-       ``rz_l2_rsp_queue``, ``rz_l2_wb_queue``, ``rz_l2_walk_turn``
+       ``rz_l2_rsp_queue``, ``rz_l2_wb_queue``, ``rz_l2_walk_turn``,
+       ``rz_l2_req_input``, ``rz_l2_rsp_port``
    * - ``rz_xbar``
      - ``rz_xbar_req_bank`` (8 instances), ``rz_xbar_rsp_cu`` (16 instances),
        each timed alone
@@ -351,10 +352,11 @@ sides.
 Results
 -------
 
-The figures below come from ``make synth`` on the tree in which the memory
-port, the control block and the crossbar have their registered boundaries,
-and the L1 and the bank do not yet. ``syn/report.sh`` prints them from the
-reports in ``build/syn/<unit>``. The cells are the instances of the timing
+The figures below come from ``make synth``, and ``syn/report.sh`` prints
+them from the reports in ``build/syn/<unit>``. The control block, the memory
+port and the crossbar were run once their registered boundaries were merged,
+and the bank once all five units had theirs. Their RTL has not changed since
+those runs. The cells are the instances of the timing
 run after ``repair_timing``, port buffers included, and the area leaves out
 the RAM black boxes. The slack after ``repair_design`` is the sized state,
 before ``repair_timing`` works on the worst paths. The time is the
@@ -442,16 +444,16 @@ of the run's OpenROAD process.
      -
      -
    * - ``rz_l2_bank``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - ``make synth SYN_UNITS=rz_l2_bank``
+     - 347,058 (sized)
+     - 46,426 (sized)
+     - -2,306.4
+     - not finished
+     - -20,639,718.0 (sized)
+     - 28,798 (sized)
+     - 2.6
+     - 27
+     - ``u_tag_stage/d_req_q`` to ``u_data/u_retire/entry_line_q[6]``
 
 Yosys maps the units to these cells, each part counted once per instance:
 
@@ -474,6 +476,15 @@ Yosys maps the units to these cells, each part counted once per instance:
      - 722
      - ``rz_xbar_req_bank`` 8 x 140,827, ``rz_xbar_rsp_cu`` 16 x 21,766
      - 1,475,594
+   * - ``rz_l2_bank``
+     - 6,819
+     - ``rz_scope_detector`` 84,419, ``rz_l2_data`` 51,181, ``rz_l2_mshr``
+       48,088, ``rz_l2_tags`` 46,623, ``rz_l2_rsp_queue`` 34,884,
+       ``rz_l2_exec_stage`` 19,314, ``rz_l2_wb_queue`` 13,505,
+       ``rz_l2_tag_stage`` 10,500, ``rz_l2_row_stage`` 9,858,
+       ``rz_l2_req_input`` 7,729, ``rz_l2_decide`` 5,049, ``rz_l2_walk``
+       4,097, ``rz_l2_rsp_port`` 2,170, ``rz_l2_walk_turn`` 644
+     - 344,880
 
 Both small units meet 400 MHz with every port group inside its budget. The
 memory port's worst path after ``repair_design`` runs from the read path's
@@ -488,10 +499,16 @@ uncertainty, and which fans out to every column across a die of 436 um. The
 column misses by 79.0 ps on the same path inside it, from a push strobe to
 the crosspoint entries it enables (see Paths between units).
 
-Before the registered boundaries, ``rz_l1`` and ``rz_l2_bank`` missed 2.5 ns
-by about 2.9 ns after ``repair_design``, mostly on paths between units that
-the boundary registers now cut. Neither has been run with its registered
-boundaries, because their RTL was not merged in time for a run.
+The bank misses by 2.3 ns after ``repair_design``, on a path inside it from
+the tag stage's request register in D to the line field of the data array's
+write-retire buffer. Every one of its port groups now meets its budget,
+where before the registered boundaries its request ready and response
+channel missed by 1.8 to 2.8 ns. ``repair_timing`` had made no progress past
+its first report after 8 minutes and was stopped so that the L1 could run,
+so the bank's row gives the state after ``repair_design`` (cells and area
+included), and its time runs to the stop. Yosys took 6 minutes for the bank,
+and the data array, which took 5.1 GB and 25 minutes before, 0.4 GB and 76
+seconds.
 
 Paths between units
 -------------------
@@ -545,10 +562,12 @@ of every flop port of the runs above.
        column gives the column the crossbar's whole 65% (1,625 ps) for the
        decode and the tree, without a cycle more in the credit loop.
 
-The memory port's and the control block's port groups all meet their
-budgets, the tightest being the control block's ``apb_req_i`` at +102.9 ps
-and the memory port's ``fill_valid_o`` at +239.6 ps. The row's tightest is
-``push_normal_i`` at +11.7 ps.
+The port groups of the memory port, the control block and the bank all
+meet their budgets. The tightest are the control block's ``apb_req_i`` at
++102.9 ps, the memory port's ``fill_valid_o`` at +239.6 ps, and the bank's
+``rst_ni`` at +5.5 ps (the recovery check through a reset tree of 15 cells)
+and ``xrsp_valid_o`` at +74.2 ps, the bank's after ``repair_design``. The
+crossbar row's tightest is ``push_normal_i`` at +11.7 ps.
 
 Earlier timing fixes
 --------------------
@@ -575,7 +594,8 @@ Outstanding-write table (``rz_mem_owt``)
 Open items
 ----------
 
-The L1 and the bank have not been run with their registered boundaries.
+The bank misses by 2.3 ns inside its own logic, and its ``repair_timing``
+has not finished.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.
