@@ -188,27 +188,23 @@ details below.
 
 | Unit | Cells | Worst setup slack | Total negative slack | Worst path | How far it ran |
 |---|---|---|---|---|---|
-| `rz_ctrl` | 3,977 | -6.4 ps | -26.0 ps | `bank_err_valid_i` to the error capture flops | `make synth`, finished |
-| `rz_mem_port` | 40,444 | -79.5 ps | -1,112.4 ps | `wb_valid_i` to `wb_ready_o` | `make synth`, finished |
-| `rz_l1` | 212,217 | -2,868.8 ps | -29.5 us | `cfg_wcb_age_limit_i` to the issue queue storage | after `repair_design`, by hand |
-| `rz_l2_bank` | 365,302 | -2,834.4 ps | -45.3 us | response queue to `xreq_ready_o` | after `repair_design` |
-| `rz_xbar` | 1,157,729 | not timed | | | OpenROAD stopped at 4.2 GB while buffering ports |
+| `rz_ctrl` | 5,086 | +102.9 ps | 0 | APB address decode to an event counter | `make synth`, finished |
+| `rz_mem_port` | 54,645 | +17.1 ps | 0 | read hazard check to the parked-read mask | `make synth`, finished |
+| `rz_xbar`, CU row (`rz_xbar_rsp_cu`) | 28,022 | +11.7 ps | 0 | push strobe to a crosspoint entry | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_xbar`, bank column (`rz_xbar_req_bank`) | 165,532 | -79.0 ps | -254.9 ns | push strobe to a reserved crosspoint entry | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_xbar`, glue | 29,819 | -20.6 ps | -3.0 ns | L1 lane to a column's push strobe | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_l2_bank` | 347,058 | -2,306.4 ps | -20.6 us | tag stage to the retire buffer's line flops | `make synth`, after `repair_design` |
+| `rz_l1` | see below | | | | not run whole on this tree |
 
-These figures were taken on a heavily loaded machine, and the `rz_l1` and
-`rz_l2_bank` rows come from RTL before the last timing fixes and before the
-bank's fill path change. With wires and port budgets counted, both large units
-miss 2.5 ns by nearly 3 ns, mostly on paths between units: the L1's
-configuration and response inputs into its tag RAM and issue queues, its
-request flit (`xreq_o`, not driven from flops) into the crossbar, the bank's
-request ready and response flit, and its read request to the memory port.
-Each needs a register on one side. The flow without wires and port budgets
-reported the L1 1.1 ps short and every other part of the bank passing.
-The RTL fixes of the thin paths that the earlier flow showed (the MSHR replay
-head, the response queue counts, the atomic adder and word pick, the
-detector's evict mask and promotion buffer writes, and the L1's free
-miss-entry count and bank queue heads) were timed only with the earlier flow,
-where the four bank parts went from +9 to +48 ps to +382 to +809 ps and
-`rz_l1` from -1.1 ps to +0.8 ps.
+The units are timed with registered boundaries, so every port group of the
+control block, the memory port, the crossbar's row and the bank meets its
+budget, and what is left are paths inside the units. The crossbar is timed
+by its parts because it does not fit one OpenROAD run here
+(`doc/synthesis.rst`, Crossbar by parts). The bank's worst paths run inside
+it (the tag stage into the write-retire buffer, and the response queue's
+write) and `repair_timing` had not finished when it was stopped. The L1 was
+not timed whole on the tree of this README, whose L1 keeps its earlier
+internal paths (see Known issues).
 
 `make pnr` takes a unit through the stock OpenROAD flow in `$FLOW_HOME` from
 one `syn/pnr/config.mk` and one SDC, with `CORNERS = WC BC` and separate
