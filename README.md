@@ -229,15 +229,18 @@ routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
   by side, then formal (47 s). It used about 9,600 s of CPU, so a 2-core
   machine needs at least 80 minutes, an estimate from the CPU time and not a
   run. The coverage stage's instrumented builds are the largest share.
-- Timing at 400 MHz is not met once wires and port budgets are counted (see
-  Synthesis and layout). `rz_l1` and `rz_l2_bank` miss 2.5 ns by about
-  2.9 ns, mostly on paths between units that need a register on one side,
-  `rz_mem_port` misses by 79.5 ps and `rz_ctrl` by 6.4 ps, and the whole
-  crossbar has not been timed (OpenROAD needed more than the 4 GB it was
-  given, and a run with more memory was not made). Hold is not checked by
-  `make synth`. A register on the L1's request flit was tried and backed
-  out, because it adds a cycle to the L1's share of a miss (5 cycles in the
-  L1 testbench's budget) and halves a lane's flit rate.
+- Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port` and the crossbar's
+  CU row, with placement wires and port budgets. The crossbar's bank column
+  misses by 79.0 ps and its glue by 20.6 ps, both on the push strobe that
+  the send decode drives into every crosspoint of a column. `rz_l2_bank`
+  misses by 2,306 ps after `repair_design` on paths inside the bank (the tag
+  stage into the write-retire buffer's line flops, the response queue's
+  write), with every port group inside its budget, and its `repair_timing`
+  was stopped before it finished. `rz_l1` was not timed whole on this tree;
+  its paths inside the unit (the WCB and miss-table picks, the fill's victim
+  and tag write) are being split in the RTL and are not part of this tree.
+  The reset's recovery check misses by about 29 ps across the placed bank.
+  Hold is not checked by `make synth`.
 - Only `rz_ctrl` and `rz_l2_walk_turn` have been through `make pnr`. The
   netlist simulation of the 2x1x64 build does not run (see Synthesis and
   layout), so neither netlist check of the release has passed.
@@ -258,9 +261,15 @@ routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
   With one-entry crosspoints and the faster fill path, three streaming CUs
   kept at most 63 of the bank's 64 MSHRs busy at 200 cycles.
 - With `xbar_depth` 1 the small builds lose streaming throughput, for which
-  no target is set: `dr11_throughput` gives 56.8% and 67.4% (with stores) at
-  4x2 and 28.5% and 40.2% at 2x1, where a CU's next head waits for the
-  previous one's commit. They can be built with a deeper crossbar.
+  no target is set: `dr11_throughput` gives 44.2% and 59.0% (with stores) at
+  4x2 and 22.2% and 31.1% at 2x1, where a CU's next head waits for the
+  previous one's credit, which now takes a longer loop through the
+  registered boundaries (56.8% and 28.5% before). They can be built with a
+  deeper crossbar.
+- The promoted acquire with 16 dirty lines in the flag's bank meets its
+  limit of 112 cycles by 6 cycles at 16x8 (`promo_latency`, 106 cycles). It
+  needed the second reserved request slot per pair, because the registered
+  boundaries lengthened the credit loop (design review finding B1).
 - The cover point `l2_walk_retry_pending_c` (a walk visit that finds its way
   with an MSHR in D) is never hit and reports KNOWN
   (`dv/cov/known_covers.txt`). The walk picks only ways without an MSHR and
