@@ -200,10 +200,11 @@ it is set as the input delay of an input and the output delay of an output.
 For example, the crossbar sends the bank its offer from the offer register,
 and the bank takes the flit into its input buffer or straight into its tag
 stage, so the bank's ``xreq_i`` is logic facing a flop and gets 65% of the
-cycle, and the crossbar's ``bank_req_o`` gets 25% for the wire from its
-flop. Two logic sides meet only between the crossbar's glue and its parts
-(see Crossbar by parts). The classes that gave a path through a unit its
-own share (*through*) left the rule with the registered boundaries.
+cycle, and the crossbar's ``bank_req_o`` gets 25%, which is plenty for a
+flop and its output buffer. Two logic sides meet only between the crossbar's
+glue and its parts (see Crossbar by parts). The *through* classes of the
+earlier rule, for paths that ran through a unit, went away with the
+registered boundaries.
 
 The minimum delays are 30 ps at an input, about the fastest clock to output
 of a flop at the fast corner, and 0 ps at an output, where the far flop's
@@ -433,8 +434,8 @@ of the run's OpenROAD process.
      - 36
      - ``push_reserved_i[15]`` to ``g_cu[15].u_xpoint/g_reserved_payload.u_reserved/storage_q[0]``
    * - ``rz_l1``
-     - not run
-     -
+     - ``make synth SYN_UNITS=rz_l1``
+     - not finished
      -
      -
      -
@@ -498,6 +499,14 @@ decode, which has 20% of the cycle between the crossbar's 65% at
 uncertainty, and which fans out to every column across a die of 436 um. The
 column misses by 79.0 ps on the same path inside it, from a push strobe to
 the crosspoint entries it enables (see Paths between units).
+
+The L1's run was stopped for lack of time while Yosys still mapped its
+write-combining buffer (``rz_l1_wcb``, 10 minutes in), so the L1 has no
+timing figures with its registered boundaries. Its other parts were mapped
+to these cells: ``rz_l1_issue`` 52,400, ``rz_l1_miss`` 49,656,
+``rz_l1_array`` 38,907, ``rz_l1_front`` 17,106, ``rz_l1_respond`` 5,479,
+``rz_l1_fill`` 1,746, ``rz_l1_sequencer`` 317, ``rz_l1_drain`` 121, and the
+glue 815.
 
 The bank misses by 2.3 ns after ``repair_design``, on a path inside it from
 the tag stage's request register in D to the line field of the data array's
@@ -594,8 +603,8 @@ Outstanding-write table (``rz_mem_owt``)
 Open items
 ----------
 
-The bank misses by 2.3 ns inside its own logic, and its ``repair_timing``
-has not finished.
+The L1 has not been timed with its registered boundaries. The bank misses
+by 2.3 ns inside its own logic, and its ``repair_timing`` has not finished.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.
