@@ -203,8 +203,10 @@ by its parts because it does not fit one OpenROAD run here
 (`doc/synthesis.rst`, Crossbar by parts). The bank's worst paths run inside
 it (the tag stage into the write-retire buffer, and the response queue's
 write) and `repair_timing` had not finished when it was stopped. The L1 was
-not timed whole on the tree of this README, whose L1 keeps its earlier
-internal paths (see Known issues).
+not timed whole on this tree (see Known issues). Yosys maps its parts, all
+but the WCB, to 52,400 cells for `rz_l1_issue`, 49,656 for `rz_l1_miss`,
+38,907 for `rz_l1_array`, 17,106 for `rz_l1_front` and under 6,000 for each
+of the others.
 
 `make pnr` takes a unit through the stock OpenROAD flow in `$FLOW_HOME` from
 one `syn/pnr/config.mk` and one SDC, with `CORNERS = WC BC` and separate
@@ -236,9 +238,10 @@ routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
   misses by 2,306 ps after `repair_design` on paths inside the bank (the tag
   stage into the write-retire buffer's line flops, the response queue's
   write), with every port group inside its budget, and its `repair_timing`
-  was stopped before it finished. `rz_l1` was not timed whole on this tree;
-  its paths inside the unit (the WCB and miss-table picks, the fill's victim
-  and tag write) are being split in the RTL and are not part of this tree.
+  was stopped before it finished. `rz_l1` was not timed whole on this tree
+  (its run was stopped while Yosys mapped the WCB), and its paths inside
+  the unit (the WCB to issue-queue path, the fill's victim pick and tag
+  write) have not been split further.
   The reset's recovery check misses by about 29 ps across the placed bank.
   Hold is not checked by `make synth`.
 - Only `rz_ctrl` and `rz_l2_walk_turn` have been through `make pnr`. The
