@@ -104,13 +104,13 @@ CI, and the reference model's search figure from a run of
 | same, per bank: MSHRs in flight, MSHR lifetime, lines per cycle | reported only | 53.8 to 59.5, 239 to 244 cycles (232 to 236 of them in memory), 0.226 to 0.244 | `make test-top`, test `miss_stream_reads` |
 | same with 30% stores: R channel busy, W channel busy, per port | reported only | 93.8% to 96.4%, 21.8% to 23.8% | `make test-top`, test `miss_stream_stores` |
 | same, all 16 CUs into one bank: R channel of its port, MSHRs in flight, lines per cycle | reported only | 52.5%, 60.7, 0.262 | `make test-top`, test `miss_stream_one_bank` |
-| Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.277, and 0.280 with 30% stores (0.181 and 0.190 before fill beats left the pipeline) | `make test-l2`, test `miss_stream` |
-| Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 266 cycles | `make test-l2`, test `atomic_rate` |
-| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 244 to 250 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
-| Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 121 cycles | `make test-l2`, test `walk_starve` |
-| same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 898 cycles | `make test-l2`, test `walk_way_reuse` |
-| System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,488 cycles) | `make test-l2`, test `sys_starve` |
-| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 2,105 and 6,322 cycles | `make test-top`, test `maint_traffic` |
+| Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.279, and 0.277 with 30% stores (0.181 and 0.190 before fill beats left the pipeline) | `make test-l2`, test `miss_stream` |
+| Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 267 cycles | `make test-l2`, test `atomic_rate` |
+| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 233 to 257 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
+| Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 124 cycles | `make test-l2`, test `walk_starve` |
+| same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 857 cycles | `make test-l2`, test `walk_way_reuse` |
+| System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,518 cycles) | `make test-l2`, test `sys_starve` |
+| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 3,576 and 4,338 cycles | `make test-top`, test `maint_traffic` |
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8, one-entry normal lane | one | 1.000 | `make test-xbar`, test `throughput` |
 | Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 307,200 with one normal and two reserved request entries per pair, against 448,896 with full flits and two entries in each lane | counted from the RTL, and checked with Yosys `stat` on one bank column and one CU row (323,240 flops in all) |
