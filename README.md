@@ -82,7 +82,10 @@ control block, all on one clock.
 ## Measured results
 
 Each figure names the make target and test that printed it. The simulation
-figures come from one run of `bash .ci/run` on a clean clone of this tree.
+figures come from one run of `bash .ci/run` on a clean clone of this tree's
+RTL, before the last lint fix (a renamed loop index) and the tests
+`reset_one_bank`, `reset_apb_*`, `promo_drain_own_loads`, `cu_valid_held`
+and `wb_refetch_aw_stall`, which passed in their own `make test-top` run.
 The two model figures come from runs of `make model`, which is not part of
 CI, and the reference model's search figure from a run of
 `make model-mixed-sweep`, which is not part of CI either.
@@ -114,13 +117,13 @@ CI, and the reference model's search figure from a run of
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8, one-entry normal lane | one | 1.000 | `make test-xbar`, test `throughput` |
 | Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 307,200 with one normal and two reserved request entries per pair, against 448,896 with full flits and two entries in each lane | counted from the RTL, and checked with Yosys `stat` on one bank column and one CU row (323,240 flops in all) |
-| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,489 of 2,490 lines and 934 of 936 branches in all, every module at 100% but `rz_l1_miss` (99.2% of lines, 98.6% of branches) and `rz_l2_walk` (98.1% of branches), with 11 exclusion rules, each with its reason in `dv/cov/exclusions.txt` | `make coverage` |
-| Cover points of the test plan | every one hit | 65 of 66 hit, one listed as known (see Known issues) | `make coverage` |
+| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,716 of 2,719 lines and 1,013 of 1,016 branches in all, every module at 100% but `rz_l1_miss` (99.3% of lines, 98.6% of branches) and `rz_l1_wcb` (98.0% of lines, 95.2% of branches), with the exclusion rules of `dv/cov/exclusions.txt`, each with its reason | `make coverage` |
+| Cover points of the test plan | every one hit | 69 of 71 hit, two listed as known (see Known issues) | `make coverage` |
 | Formal property sets | pass | 5 of 5: crossbar unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
 | Promotion protocol, message model, with credits at lane depths 1 and 2 | passes | 2,383,040 states at depth 1 and 1,538,416 at depth 2, in two runs each | `make model` |
 | Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
-| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 21 minutes (1,262 s), 515 passed, 0 failed, 2 known | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 65 minutes (3,882 s) on a machine shared with synthesis runs and other builds, 553 passed, 5 failed (lint on a warning fixed since, and coverage on the cover point listed as known since), 2 known; about 14,900 s of CPU | `bash .ci/run` |
 
 ## Using it
 
@@ -226,11 +229,20 @@ routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
 
 ## Known issues
 
-- `bash .ci/run` took 1,262 s on 8 cores: builds, lint and elab side by
-  side 453 s, then tests (485 s), mutants (368 s) and coverage (762 s) side
-  by side, then formal (47 s). It used about 9,600 s of CPU, so a 2-core
-  machine needs at least 80 minutes, an estimate from the CPU time and not a
-  run. The coverage stage's instrumented builds are the largest share.
+- `bash .ci/run` took 3,882 s on 8 cores that were shared with synthesis
+  runs and other builds, against the aim of 30 minutes. It used about
+  14,900 s of CPU (build 4,800 s, coverage 5,139 s, mutants 1,827 s, tests
+  1,824 s), so a 2-core machine would need over two hours, over the hard
+  limit. Its run on a free 8-core machine has not been measured. The unit
+  testbenches gained builds at a second crossbar depth and the top level
+  gained tests at 16x8, which is most of the growth.
+- The cover point `l2_retry_atomic_write_back_c` (a system atomic retried
+  for write-back room) is no longer reached and reports KNOWN. Since the
+  write-back path gained the bank's output register and the memory port's
+  two-entry buffer per bank, `sys_atomic_wb_full` no longer finds the bank's
+  write-back queue full when its atomics arrive, also when tried by hand
+  with sixty stores and writes accepted on 2% of cycles. The test still
+  passes, and the retry has not been shown unreachable.
 - Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port` and the crossbar's
   CU row, with placement wires and port budgets. The crossbar's bank column
   misses by 79.0 ps and its glue by 20.6 ps, both on the push strobe that
