@@ -3,8 +3,9 @@ Formal property checks
 
 We prove a few properties that random simulation reaches only by luck: the
 order and credit bookkeeping of the crossbar, the MSHR target lists, the L2
-tag rows, the detector's drain commands and parked responses, and the
-memory port's read IDs and write-back queue. Each property set is a
+tag rows, the detector's drain commands and parked responses, the
+memory port's read IDs and write-back queue, and the L2 walk engine's hold on
+the ways it visits. Each property set is a
 property module under ``dv/formal`` that is bound to its RTL module with
 ``bind``, so no RTL file carries it. The same module is compiled two ways:
 
@@ -66,6 +67,13 @@ Property sets
        write-back a cycle and only into a slot whose last W beat has gone.
        AWs and W beats leave in queue order with the line and data that the
        bank handed over.
+   * - ``walk``
+     - ``rz_l2_walk`` with the bank's ``rz_l2_tag_stage``,
+       ``rz_l2_decide`` and ``rz_l2_tags``
+     - A walk visit never finds its way with an MSHR in D
+       (``visit_way_open_a``). The way is held from the cycle the walk picks
+       it, so no miss or refetch can allocate on it before the visit is
+       decided, and D's copy of the line state is the state of that cycle.
 
 A drain "covers" a release as the detector document defines it: a command
 covers every wg release of its CU that was processed at the bank up to and
@@ -81,8 +89,9 @@ An unbounded proof holds for every reachable state of the harness. A bounded
 check holds for every input sequence up to its depth in cycles, counted from
 reset, and says nothing beyond it. The MSHR and tag harnesses read the
 packages at a smaller size: ``formal.mk`` builds a copy of ``rz_pkg`` with
-``NumMshr`` set to 4, and a copy of ``rz_l2_pkg`` with 8 sets of 4 ways. A
-copy that no longer changes the line fails the run.
+``NumMshr`` set to 4, and a copy of ``rz_l2_pkg`` with 8 sets of 4 ways,
+which the walk harness reads as well. A copy that no longer changes the line
+fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -111,6 +120,10 @@ copy that no longer changes the line fails the run.
      - 2 banks, write-back queue of 2, MSHRs 0 to 3
      - bounded, depth 12
      - abc bmc3
+   * - ``walk``
+     - 8 sets of 4 ways in 4 sub-banks, 2 CUs
+     - unbounded
+     - abc pdr
 
 ``make formal`` prints one ``PASS`` or ``FAIL`` line per set with its proof
 kind, depth and time. Every run is capped at 4 GB and 480 s
@@ -160,6 +173,16 @@ interface and microarchitecture documents:
   Accesses use two words of one line, so no entry is evicted.
 - ``mem``: a bank keeps one read per MSHR, and the AXI slave answers only
   reads and writes it was sent, two beats a read. Drains are not driven.
+- ``walk``: the walk engine, tag stage, D decision and line state are wired
+  as in the bank. Everything else is a free input: crossbar heads, the MSHR
+  file's replays, lookups and allocation answers, fills, the later stages and
+  queues, the tag and dirty rows read in D, walk turns, maintenance requests
+  and write-back room. The one assumption is that a replay which keeps its
+  MSHR finds the MSHR's way pending, because a way stays pending from its
+  allocation to its last replay. The bank checks this in simulation with
+  ``replay_hits_line_a``, for fills without error only, and it is not
+  proved. A cover task of ``walk.sby`` (run by hand) reaches visits in D,
+  visits put back for write-back room, and visits in the second set.
 
 In simulation the detector set tracks the first 4-byte half that a wg
 release reaches, where the proof lets the solver pick any half. The proofs

@@ -12,6 +12,7 @@ faults=(
   "tags|rtl/l2/rz_l2_tags.sv|assign tag_row_o = tag_rdata[lookup_sub_q];|assign tag_row_o = tag_rdata[lookup_sub];"
   "det|rtl/det/rz_scope_detector.sv|assign clear_mask = done_mask & ~fresh_q;|assign clear_mask = done_mask;"
   "mem|rtl/mem/rz_mem_wbq.sv|count_q <= count_q + CountW'(accept) - CountW'(w_last_fire);|count_q <= count_q + CountW'(accept) - CountW'(read_fire);"
+  "walk|rtl/l2/rz_l2_walk.sv|(state_q == WalkPark)) ? (left_q|(state_q == WalkPark)) ? ((left_q & ~(L2Ways'(load_visit) << pick_way))"
 )
 
 status=0

@@ -1,7 +1,7 @@
 # Formal property sets: SymbiYosys at small sizes, one job per set
 
 FORMAL_DIR := $(CURDIR)/build/formal
-FORMAL_SETS := xbar mshr tags det mem
+FORMAL_SETS := xbar mshr tags det mem walk
 
 # Task of each set's .sby file: prove is unbounded (abc pdr), bmc is bounded
 # at the depth that file gives
@@ -10,12 +10,14 @@ FORMAL_TASK_mshr := bmc
 FORMAL_TASK_tags := bmc
 FORMAL_TASK_det := bmc
 FORMAL_TASK_mem := bmc
+FORMAL_TASK_walk := prove
 
 FORMAL_SIZE_xbar := 2 CUs, 2 banks, crosspoint depth 2, two reserved request entries
 FORMAL_SIZE_mshr := 4 entries, 2 replays in flight
 FORMAL_SIZE_tags := 8 sets of 4 ways, 3-bit tags
 FORMAL_SIZE_det := 2 CUs, 1 bank, 8 entries, 1 sync slot
 FORMAL_SIZE_mem := 2 banks, write-back queue of 2
+FORMAL_SIZE_walk := 8 sets of 4 ways, 2 CUs
 
 # Every run is capped at 4 GB and FORMAL_TIMEOUT seconds, and a run that
 # hits either fails. The time limit goes into a copy of the .sby file, so
@@ -45,6 +47,7 @@ $(FORMAL_DIR)/rz_l2_pkg_small.sv: $(CURDIR)/rtl/l2/rz_l2_pkg.sv
 
 $(FORMAL_DIR)/mshr.result: $(FORMAL_DIR)/rz_pkg_mshr4.sv
 $(FORMAL_DIR)/tags.result: $(FORMAL_DIR)/rz_l2_pkg_small.sv
+$(FORMAL_DIR)/walk.result: $(FORMAL_DIR)/rz_l2_pkg_small.sv
 
 # One PASS line with the proof kind and depth, or FAIL with the log
 $(FORMAL_DIR)/%.result: FORCE
