@@ -844,7 +844,9 @@ so a flush writes it back and drops it.
 To keep the wait on a busy way short, the walk holds every way of its set
 that it still has to visit, including visits on their way to D. A miss never
 takes a held way as its victim, and a partial-line refetch into a held way is
-retried, so a held way gets no new MSHR. Ways that need no visit (clean lines
+retried, so a held way gets no new MSHR. A way is held from the cycle the
+walk picks it, so a visit never finds its way with an MSHR in D, which the
+``walk`` set of ``make formal`` proves. Ways that need no visit (clean lines
 in a flush, invalid ways) leave the list at once and stay free for misses.
 Without the hold, a stream of misses into the set could keep handing the way
 to new MSHRs, and the walk would never leave the set. While a walk runs, the

@@ -199,10 +199,9 @@ module rz_cov_l2_bank #(
   l2_retry_miss_walk_c : cover property (@(posedge clk_i) disable iff (!rst_ni) reason == ReasonMissWalk);
   l2_refuse_miss_mshr_c : cover property (@(posedge clk_i) disable iff (!rst_ni) reason == ReasonMissMshr);
 
-  // Walk visits put back
-  l2_walk_retry_pending_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_source && walk_retry && walk_way_pending);
+  // Walk visits put back. A visit never finds its way with an MSHR, since
+  // the way is held from the cycle it is picked until D decides the visit.
+  // The walk formal set proves this, so that case has no cover point.
   l2_walk_retry_write_back_room_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       walk_source && walk_retry && !walk_way_pending);
