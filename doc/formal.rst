@@ -22,6 +22,10 @@ the targets that joined an MSHR, the rows that the tag stage wrote, the
 drains that a CU owes, and the write-backs whose last beat has not gone. The
 assertions compare the unit's outputs with that shadow.
 
+The ``walk`` set is written in its harness instead, because its property
+spans the walk engine, the tag stage and the D decision. The bank's own
+``visit_finds_way_open_a`` checks the same in every bank test.
+
 Property sets
 -------------
 
@@ -143,6 +147,11 @@ the detector's evict mask and promotion buffer writes were reworked for
 timing. On the reworked detector pdr did not finish within 480 s, so the set
 now runs as a bounded check to depth 18 (26 s) and says nothing about
 runs longer than that.
+
+The ``walk`` set was added after that run. Run alone through its ``make
+formal`` rule, abc pdr proved it in 33 s on the same shared machine, and its
+cover task reached all three of its cover points within 7 steps. We have not
+timed ``make formal`` with all six sets together.
 
 Harnesses
 ---------
