@@ -125,7 +125,6 @@ module rz_l2_walk_formal
   logic                   dec_walk_fence;
   logic                   dec_walk_atomic;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   rz_l2_tag_stage #(
       .NumCu      (NumCu),
       .BankBits   (BankBits),
@@ -373,7 +372,6 @@ module rz_l2_walk_formal
       .maint_done_o      (),
       .det_o             ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // A replay that keeps its MSHR finds the MSHR's way pending, because a
   // way stays pending from its allocation to its last replay. The bank
