@@ -13,7 +13,7 @@ L2_TESTS := smoke amo_store dr3 dr14 dr15 dr10 mshr_full mshr_idle mshr_owed ato
   random_errors reset walk_flush walk_inval walk_dr17 sys_atomic walk_race walk_starve sys_starve \
   merge_read merge_join merge_error merge_retire merge_many walk_maint plru_reuse walk_way_reuse retire_forward \
   miss_stream fill_reset install_room beat_join drain_wait install_atomic rsp_pool buffer_retry \
-  credit_race drain_cmd_wait
+  credit_race drain_cmd_wait sys_atomic_wb_room
 # The testbench runs at the default crossbar depth of one. A second binary at
 # depth two runs the tests where a credit can come back while another is out.
 L2_TESTS_DEPTH2 ?= smoke random rsp_pool atomic_rate throughput credit_race drain_cmd_wait \
@@ -48,6 +48,7 @@ $(L2_BUILD)/depth2/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
 	  $(call relative,$(L2_RTL) $(L2_TB)) > $(L2_BUILD)/depth2/build.log 2>&1 \
 	  || { echo "FAIL l2 depth 2 build (see $(L2_BUILD)/depth2/build.log)"; exit 1; }
 
+$(L2_BINARIES): $(CURDIR)/dv/l2/tb_rz_l2_bank_wb_atomic.svh
 $(filter-out $(L2_BUILD)/depth2/%,$(L2_RESULTS)): $(L2_BUILD)/Vtb_rz_l2_bank
 $(filter $(L2_BUILD)/depth2/%,$(L2_RESULTS)): $(L2_BUILD)/depth2/Vtb_rz_l2_bank
 

@@ -3282,6 +3282,8 @@ module tb_rz_l2_bank #(
     if (rst_n && event_drain_cmd) drain_cmd_events++;
   end
 
+  `include "dv/l2/tb_rz_l2_bank_wb_atomic.svh"
+
   task automatic check_credits();
     longint unsigned start;
     bit busy;
@@ -3391,6 +3393,7 @@ module tb_rz_l2_bank #(
       "buffer_retry": fork test_buffer_retry(); join
       "credit_race": fork test_credit_race(); join
       "drain_cmd_wait": fork test_drain_cmd_wait(); join
+      "sys_atomic_wb_room": fork test_sys_atomic_wb_room(); join
       default: fail({"unknown test ", test_name});
     endcase
 
