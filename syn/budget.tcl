@@ -4,14 +4,13 @@
 # on each side, and a tenth of the cycle is kept for each wire between two
 # units. A side is "flop" when its port goes straight to or from a flop or a
 # RAM, and "logic" when gates sit between the port and the flops. A logic
-# side facing a flop gets most of the cycle, and two sides of the same kind
-# split what is left evenly. Two logic sides meet only between the crossbar's
-# glue and its parts. A "const" port is tied at the top level.
+# side facing a flop gets most of the cycle, and two flop sides split what
+# is left evenly. Two logic sides never meet, so a port classed that way is
+# an error. A "const" port is tied at the top level.
 set rz_budget_own_share [dict create \
     logic,flop  0.65 \
     flop,logic  0.25 \
-    flop,flop   0.45 \
-    logic,logic 0.45]
+    flop,flop   0.45]
 
 # The far side can change no sooner than one flop's clock to output at the
 # fast corner (32 ps for DFFHQNx1), and a far flop's hold time is left to
@@ -76,8 +75,10 @@ dict set rz_budget_ports rz_xbar {
 # a port of the crossbar takes that port's class.
 dict set rz_budget_ports rz_xbar_req_bank {
   rst_ni            flop  flop
-  push_normal_i     logic logic
-  push_reserved_i   logic logic
+  bank_index_i      const const
+  push_valid_i      logic flop
+  push_bank_i       logic flop
+  push_lane_i       logic flop
   push_flit_i       flop  flop
   req_valid_o       flop  logic
   req_ready_i       logic flop
@@ -93,8 +94,10 @@ dict set rz_budget_ports rz_xbar_req_bank {
 
 dict set rz_budget_ports rz_xbar_rsp_cu {
   rst_ni            flop  flop
-  push_normal_i     logic logic
-  push_reserved_i   logic logic
+  cu_index_i        const const
+  push_valid_i      logic flop
+  push_cu_i         logic flop
+  push_lane_i       logic flop
   push_flit_i       flop  flop
   rsp_valid_o       flop  flop
   rsp_o             flop  flop

@@ -130,8 +130,13 @@ proc rz_path_cells {path} {
 # Worst path and the worst path through each port group
 proc rz_paths {prefix} {
   global unit rz_budget_ports
+  # The crossbar's glue is only wires to its parts, so it may have no path
   set worst [lindex [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack] 0]
-  puts "${prefix}worst path [get_full_name [get_property $worst startpoint]] -> [get_full_name [get_property $worst endpoint]]"
+  if {$worst eq ""} {
+    puts "${prefix}worst path none"
+  } else {
+    puts "${prefix}worst path [get_full_name [get_property $worst startpoint]] -> [get_full_name [get_property $worst endpoint]]"
+  }
   foreach {name own far} [dict get $rz_budget_ports $unit] {
     if {$own eq "const"} continue
     set ports [get_ports "${name}*"]

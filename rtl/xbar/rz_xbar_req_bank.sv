@@ -1,25 +1,31 @@
 // Request side of one bank: a normal and a reserved FIFO per CU, feeding one
-// offer register. Reserved heads win over normal heads, and each class goes
-// round-robin over the CUs. A head stays in its FIFO until the bank commits
-// it, and its (CU, lane) is skipped while it is offered or in the bank. The
-// commit pops the head, and its crosspoint sends the CU a credit pulse in the
-// next cycle. The buffers drop the cu field, and the reserved FIFO keeps only
-// what a drain line or drain-done carries.
+// offer register. Every CU's send comes straight from the L1's output
+// register, and the column picks out its own sends by comparing the bank
+// field with its index. Reserved heads win over normal heads, and each class
+// goes round-robin over the CUs. A head stays in its FIFO until the bank
+// commits it, and its (CU, lane) is skipped while it is offered or in the
+// bank. The commit pops the head, and its crosspoint sends the CU a credit
+// pulse in the next cycle. The buffers drop the cu field, and the reserved
+// FIFO keeps only what a drain line or drain-done carries.
 module rz_xbar_req_bank
   import rz_pkg::*;
 #(
     parameter type xreq_t = rz_xreq_t,
     parameter int unsigned NumCu = 16,
+    parameter int unsigned NumBanks = 8,
     parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
-    localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1
+    localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1,
+    localparam int unsigned BankW = rz_clog2(NumBanks)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [BankW-1:0] bank_index_i,
 
-    // Pushes from the CUs
-    input logic  [NumCu-1:0] push_normal_i,
-    input logic  [NumCu-1:0] push_reserved_i,
-    input xreq_t             push_flit_i    [NumCu],
+    // Sends from the CUs
+    input logic     [NumCu-1:0] push_valid_i,
+    input logic     [BankW-1:0] push_bank_i [NumCu],
+    input rz_lane_e             push_lane_i [NumCu],
+    input xreq_t                push_flit_i [NumCu],
 
     // Offer to the bank
     output logic     req_valid_o,
@@ -118,6 +124,19 @@ module rz_xbar_req_bank
     return flit;
   endfunction
 
+  // Send decode
+  logic [NumCu-1:0] push_normal;
+  logic [NumCu-1:0] push_reserved;
+
+  always_comb begin
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      push_normal[cu] = push_valid_i[cu] && (push_bank_i[cu] == bank_index_i)
+          && (push_lane_i[cu] == RZ_LANE_NORMAL);
+      push_reserved[cu] = push_valid_i[cu] && (push_bank_i[cu] == bank_index_i)
+          && (push_lane_i[cu] == RZ_LANE_RESERVED);
+    end
+  end
+
   // Crosspoint buffers
   logic      [NumCu-1:0] commit_normal;
   logic      [NumCu-1:0] commit_reserved;
@@ -142,8 +161,8 @@ module rz_xbar_req_bank
     ) u_xpoint (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
-        .push_normal_i        (push_normal_i[cu]),
-        .push_reserved_i      (push_reserved_i[cu]),
+        .push_normal_i        (push_normal[cu]),
+        .push_reserved_i      (push_reserved[cu]),
         .push_normal_flit_i   (push_normal_flit[cu]),
         .push_reserved_flit_i (push_reserved_flit[cu]),
         .head_normal_valid_o  (head_normal_valid[cu]),
@@ -309,10 +328,15 @@ module rz_xbar_req_bank
     end
 
     normal_slot_whole_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) push_normal_i[cu] |-> normal_whole);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_normal[cu] |-> normal_whole);
     reserved_slot_whole_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved_i[cu] |-> reserved_whole);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved[cu] |-> reserved_whole);
   end
+
+  index_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bank_index_i) < NumBanks);
+  index_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(bank_index_i));
 
   done_cu_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,8 +1,9 @@
 // Request network: NUM_CU x NUM_BANKS crosspoints held in the bank columns.
 // The CUs count their own credits, so a flit that arrives is written straight
 // into its crosspoint, and the column returns the credit as a pulse the cycle
-// after the bank commits the flit. This level only decodes the sends and
-// turns the pulses from bank order into CU order.
+// after the bank commits the flit. Every column sees every CU's send and
+// decodes its own pushes, so this level holds only wires. It gives each
+// column its index and turns the pulses from bank order into CU order.
 module rz_xbar_req_net
   import rz_pkg::*;
 #(
@@ -34,35 +35,23 @@ module rz_xbar_req_net
     input  logic     [NumBanks-1:0] bank_done_retry_i
 );
 
-  // Send decode, indexed by bank then CU
-  logic [NumCu-1:0] send_normal  [NumBanks];
-  logic [NumCu-1:0] send_reserved[NumBanks];
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      for (int unsigned cu = 0; cu < NumCu; cu++) begin
-        send_normal[bank][cu] = cu_valid_i[cu] && (cu_bank_i[cu] == BankW'(bank))
-            && (cu_lane_i[cu] == RZ_LANE_NORMAL);
-        send_reserved[bank][cu] = cu_valid_i[cu] && (cu_bank_i[cu] == BankW'(bank))
-            && (cu_lane_i[cu] == RZ_LANE_RESERVED);
-      end
-    end
-  end
-
   // Bank columns
   logic [NumCu-1:0] credit_normal  [NumBanks];
   logic [NumCu-1:0] credit_reserved[NumBanks];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     rz_xbar_req_bank #(
-        .xreq_t(xreq_t),
-        .NumCu (NumCu),
-        .Depth (Depth)
+        .xreq_t  (xreq_t),
+        .NumCu   (NumCu),
+        .NumBanks(NumBanks),
+        .Depth   (Depth)
     ) u_bank (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .push_normal_i    (send_normal[bank]),
-        .push_reserved_i  (send_reserved[bank]),
+        .bank_index_i     (BankW'(bank)),
+        .push_valid_i     (cu_valid_i),
+        .push_bank_i      (cu_bank_i),
+        .push_lane_i      (cu_lane_i),
         .push_flit_i      (cu_flit_i),
         .req_valid_o      (bank_valid_o[bank]),
         .req_ready_i      (bank_ready_i[bank]),

@@ -1,5 +1,7 @@
 // Response side of one CU: a crosspoint FIFO and a reserved slot per bank,
-// feeding one output register. The L1 takes a response every cycle, so a head
+// feeding one output register. Every bank's send comes straight from the
+// bank's output register, and the row picks out its own sends by comparing
+// the cu field with its index. The L1 takes a response every cycle, so a head
 // is popped as soon as it wins, drain commands ahead of normal responses and
 // each class round-robin over the banks. The pop sends the bank a credit pulse
 // in the next cycle, the cycle the flit reaches the L1. The buffers drop the
@@ -13,13 +15,15 @@ module rz_xbar_rsp_cu
     parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
     localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [CuIdW-1:0] cu_index_i,
 
-    // Pushes from the banks
-    input logic  [NumBanks-1:0] push_normal_i,
-    input logic  [NumBanks-1:0] push_reserved_i,
-    input xrsp_t                push_flit_i    [NumBanks],
+    // Sends from the banks
+    input logic     [NumBanks-1:0] push_valid_i,
+    input logic     [   CuIdW-1:0] push_cu_i   [NumBanks],
+    input rz_lane_e                push_lane_i [NumBanks],
+    input xrsp_t                   push_flit_i [NumBanks],
 
     // Delivery to the L1
     output logic  rsp_valid_o,
@@ -72,6 +76,19 @@ module rz_xbar_rsp_cu
     return flit;
   endfunction
 
+  // Send decode
+  logic [NumBanks-1:0] push_normal;
+  logic [NumBanks-1:0] push_reserved;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      push_normal[bank] = push_valid_i[bank] && (push_cu_i[bank] == cu_index_i)
+          && (push_lane_i[bank] == RZ_LANE_NORMAL);
+      push_reserved[bank] = push_valid_i[bank] && (push_cu_i[bank] == cu_index_i)
+          && (push_lane_i[bank] == RZ_LANE_RESERVED);
+    end
+  end
+
   // Crosspoint buffers
   logic    [NumBanks-1:0] pop_normal;
   logic    [NumBanks-1:0] pop_reserved;
@@ -99,8 +116,8 @@ module rz_xbar_rsp_cu
     ) u_xpoint (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
-        .push_normal_i        (push_normal_i[bank]),
-        .push_reserved_i      (push_reserved_i[bank]),
+        .push_normal_i        (push_normal[bank]),
+        .push_reserved_i      (push_reserved[bank]),
         .push_normal_flit_i   (push_normal_flit[bank]),
         .push_reserved_flit_i (1'b0),
         .head_normal_valid_o  (head_normal_valid[bank]),
@@ -206,10 +223,13 @@ module rz_xbar_rsp_cu
     end
 
     normal_slot_whole_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) push_normal_i[bank] |-> normal_whole);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_normal[bank] |-> normal_whole);
     reserved_slot_whole_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved_i[bank] |-> reserved_whole);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved[bank] |-> reserved_whole);
   end
+
+  index_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(cu_index_i));
 
   one_pop_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pop_normal, pop_reserved}));

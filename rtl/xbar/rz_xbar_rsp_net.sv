@@ -1,7 +1,8 @@
 // Response network: NUM_BANKS x NUM_CU crosspoints held in the CU rows. The
 // banks count their own credits, and a row returns a credit as a pulse in the
-// cycle its flit reaches the L1. This level only decodes the sends and turns
-// the pulses from CU order into bank order.
+// cycle its flit reaches the L1. Every row sees every bank's send and decodes
+// its own pushes, so this level holds only wires. It gives each row its index
+// and turns the pulses from CU order into bank order.
 module rz_xbar_rsp_net
   import rz_pkg::*;
 #(
@@ -26,21 +27,6 @@ module rz_xbar_rsp_net
     output xrsp_t             cu_flit_o [NumCu]
 );
 
-  // Send decode, indexed by CU then bank
-  logic [NumBanks-1:0] send_normal  [NumCu];
-  logic [NumBanks-1:0] send_reserved[NumCu];
-
-  always_comb begin
-    for (int unsigned cu = 0; cu < NumCu; cu++) begin
-      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        send_normal[cu][bank] = bank_valid_i[bank] && (bank_cu_i[bank] == CuIdW'(cu))
-            && (bank_lane_i[bank] == RZ_LANE_NORMAL);
-        send_reserved[cu][bank] = bank_valid_i[bank] && (bank_cu_i[bank] == CuIdW'(cu))
-            && (bank_lane_i[bank] == RZ_LANE_RESERVED);
-      end
-    end
-  end
-
   // CU rows
   logic [NumBanks-1:0] credit_normal  [NumCu];
   logic [NumBanks-1:0] credit_reserved[NumCu];
@@ -53,8 +39,10 @@ module rz_xbar_rsp_net
     ) u_cu (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .push_normal_i    (send_normal[cu]),
-        .push_reserved_i  (send_reserved[cu]),
+        .cu_index_i       (CuIdW'(cu)),
+        .push_valid_i     (bank_valid_i),
+        .push_cu_i        (bank_cu_i),
+        .push_lane_i      (bank_lane_i),
         .push_flit_i      (bank_flit_i),
         .rsp_valid_o      (cu_valid_o[cu]),
         .rsp_o            (cu_flit_o[cu]),
