@@ -449,17 +449,22 @@ entry (2,048 bits at 16x8).
 Parts and timing
 ~~~~~~~~~~~~~~~~
 
-All of the crossbar's flops and nearly all of its logic sit in its parts, the
-bank columns (``rz_xbar_req_bank``) and the CU rows (``rz_xbar_rsp_cu``), so
-that each part can be placed and timed alone. The glue (``rz_xbar``,
-``rz_xbar_req_net`` and ``rz_xbar_rsp_net``) holds no flops. It decodes each
-sender's bank or CU and lane into one push bit per crosspoint and lane, and
-reorders the pulse wires from column order into CU order and from row order
-into bank order. The inputs are driven from flops of the L1s and the banks,
-so the decode is the only logic in front of a part. No path runs from an
-input of the crossbar to an output in one cycle (checked with Yosys on the
-2x1 and 4x2 builds, by following every output back through gates to the
-flops).
+All of the crossbar's flops and logic sit in its parts, the bank columns
+(``rz_xbar_req_bank``) and the CU rows (``rz_xbar_rsp_cu``), so that each part
+can be placed and timed alone. The glue (``rz_xbar``, ``rz_xbar_req_net`` and
+``rz_xbar_rsp_net``) holds no flops and no gates. It takes every L1's valid,
+bank, lane and flit to every column and every bank's valid, CU, lane and flit
+to every row, ties each part's index input to its position, and reorders the
+pulse wires from column order into CU order and from row order into bank
+order. Each part compares the senders' bank or CU field with its own index
+and decodes the lane into one push bit per crosspoint and lane, right next to
+the crosspoints it enables. The index is an input, not a parameter, so all
+columns are one module and all rows another. The inputs are driven from flops
+of the L1s and the banks, so the decode and the write enables in a part are
+the only logic behind them, and a part gets the crossbar's whole share of the
+cycle for both. No path runs from an input of the crossbar to an output in
+one cycle (checked with Yosys on the 2x1 and 4x2 builds, by following every
+output back through gates to the flops).
 
 .. list-table::
    :header-rows: 1
@@ -467,10 +472,14 @@ flops).
    * - Signal between a part and the glue
      - Direction
      - Side of the part
-   * - ``push_normal_i``, ``push_reserved_i`` of both parts
+   * - ``bank_index_i`` of a column, ``cu_index_i`` of a row
      - glue to part
-     - logic (the send decode) in the glue, then the write enables of the
-       crosspoints in the part
+     - tied to the part's position
+   * - ``push_valid_i``, ``push_lane_i`` of both parts, ``push_bank_i`` of a
+       column, ``push_cu_i`` of a row
+     - glue to part
+     - wire from the crossbar's input, into the send decode and the write
+       enables of the crosspoints
    * - ``push_flit_i`` of both parts
      - glue to part
      - wire from the crossbar's input, into the crosspoint storage

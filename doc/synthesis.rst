@@ -123,8 +123,8 @@ identical parts with little around them, so we time it in three runs, which
      - the row's ports
    * - ``rz_xbar``
      - the glue (``rz_xbar``, ``rz_xbar_req_net`` and ``rz_xbar_rsp_net``,
-       which decode the sends and route the credit pulses) with the 24 parts
-       as black boxes
+       which only carry the sends to every part, tie each part's index and
+       route the credit pulses) with the 24 parts as black boxes
      - the crossbar's ports and every pin of the black boxes
 
 Every path of the crossbar lies inside a part, inside the glue, or between
@@ -133,31 +133,34 @@ a part is a black box whose pins carry the part's own port budget
 (``syn/abstract.tcl`` writes a Liberty cell and a LEF abstract for it from
 ``syn/budget.tcl``). An input pin must be reached the part's share of the
 cycle before the clock edge, and an output pin changes the part's share
-after the edge. A path that enters the crossbar at a port, passes the glue
-and ends in a part thus gets the crossbar's share at the port and the part's
-share at the pin, and the glue keeps what lies between. For example,
-``cu_req_valid_i`` is logic facing a flop (65%) and a column's
-``push_normal_i`` is logic facing logic (45%), so the send decode between
-them has 20% of the cycle, or 500 ps less the clock uncertainty.
+after the edge. A path that entered the crossbar at a port, passed gates of
+the glue and ended in a part would get the crossbar's share at the port and
+the part's share at the pin, and the glue would keep what lies between.
 
-Most part ports are wired straight to a crossbar port, as a column's
-``push_flit_i`` is to ``cu_req_i``. Such a part port takes the class of the
-crossbar port, and its whole budget is checked in the part's run. The wire
-through the glue is then the wire between two units, for which the rule
-keeps a tenth of the cycle. The glue's run sets a false path from every
-crossbar port to the part pins on its net (and from part pins to the ports
-they drive) rather than check that wire against a budget of nothing. Paths
-from such a port to cells of the glue stay timed.
+The glue has no such gates. Every part port is wired straight to a crossbar
+port, as a column's ``push_valid_i`` is to ``cu_req_valid_i`` and its
+``push_flit_i`` to ``cu_req_i``, or tied to a constant, as a column's
+``bank_index_i`` is to its bank number. Such a part port takes the class of
+the crossbar port, and its whole budget is checked in the part's run, so a
+column has the crossbar's 65% of the cycle for its send decode and the write
+enables behind it. The wire through the glue is then the wire between two
+units, for which the rule keeps a tenth of the cycle. The glue's run sets a
+false path from every crossbar port to the part pins on its net (and from
+part pins to the ports they drive) rather than check that wire against a
+budget of nothing. Paths from such a port to cells of the glue would stay
+timed, and with none left the glue's run reports no path at all. The index
+inputs are false paths in the parts' runs and carry no timing in the black
+boxes.
 
 A column is the largest of the three runs, about 140,000 cells from Yosys
-and 165,000 instances once buffered. OpenROAD places and times it at the
-full 16 CUs in 36 minutes with 1.4 GB, so no column is timed at a
+and 164,000 instances once buffered. OpenROAD places and times it at the
+full 16 CUs in 44 minutes with 1.3 GB, so no column is timed at a
 smaller configuration.
 
-The black boxes are small and the glue's die is sized to hold the
-crossbar's pins, so the wires between the glue and the parts are only as
-long as this placement makes them, which is shorter than in a placed
-crossbar.
+The wires from the crossbar's ports through the glue to the part pins are
+timed in no run. In a placed crossbar a sender's valid, bank and lane reach
+all eight columns (or all 16 rows), so these are long nets that the tenth of
+the cycle kept for a wire between two units must cover.
 
 Port budgets
 ------------
@@ -190,10 +193,6 @@ between two units, and the rest is split by this rule:
      - flop
      - 45%
      - 1,375 ps
-   * - logic
-     - logic
-     - 45%
-     - 1,375 ps
 
 The external delay is the part of the cycle that the unit does not own, and
 it is set as the input delay of an input and the output delay of an output.
@@ -201,8 +200,8 @@ For example, the crossbar sends the bank its offer from the offer register,
 and the bank takes the flit into its input buffer or straight into its tag
 stage, so the bank's ``xreq_i`` is logic facing a flop and gets 65% of the
 cycle, and the crossbar's ``bank_req_o`` gets 25%, which is plenty for a
-flop and its output buffer. Two logic sides meet only between the crossbar's
-glue and its parts (see Crossbar by parts). The *through* classes of the
+flop and its output buffer. Two logic sides never meet, and
+``syn/budget.tcl`` has no share for them. The *through* classes of the
 earlier rule, for paths that ran through a unit, went away with the
 registered boundaries.
 
@@ -216,7 +215,8 @@ when a port of the unit has no class or matches two, so a new port cannot
 go untimed. A layout flow can source the same file. The reset (``rst_ni``)
 comes from the reset synchronizer's flop and reaches asynchronous flop pins,
 so it is flop on both sides and timed by the recovery checks. ``bank_index_i``
-is tied to a constant at the top level and is a false path.
+is tied to a constant at the top level and is a false path, as are the
+index inputs of the crossbar's parts.
 
 Outside the block, the CUs, the AXI slaves and the APB master are taken to
 register their side, and the few gates in ``rz_scc`` that hold the block's
@@ -305,9 +305,9 @@ on the other side gets the smaller share, which it meets with room to spare.
    ``rz_l1``, ``flush_done_o``, flop, ``rz_ctrl``, ``l1_flush_done_i``, logic, 25, 65
 
 The crossbar's parts have budgets of their own for their timing runs. A part
-port wired straight to a crossbar port takes that port's class. The send
-decode in the glue drives the push strobes, so those are logic on both
-sides.
+port wired straight to a crossbar port takes that port's class. Each part
+decodes its own pushes from the senders' fields, so those ports are logic
+facing the sender's output register.
 
 .. list-table::
    :header-rows: 1
@@ -317,9 +317,13 @@ sides.
      - Class
      - Far side
    * - ``rz_xbar_req_bank``
-     - ``push_normal_i``, ``push_reserved_i``
+     - ``bank_index_i``
+     - const
+     - const (tied in the glue)
+   * - ``rz_xbar_req_bank``
+     - ``push_valid_i``, ``push_bank_i``, ``push_lane_i``
      - logic
-     - logic (send decode)
+     - flop (``cu_req_valid_i``, ``cu_req_bank_i``, ``cu_req_lane_i``)
    * - ``rz_xbar_req_bank``
      - ``push_flit_i``
      - flop
@@ -338,9 +342,13 @@ sides.
      - flop
      - flop (``cu_req_credit_*``)
    * - ``rz_xbar_rsp_cu``
-     - ``push_normal_i``, ``push_reserved_i``
+     - ``cu_index_i``
+     - const
+     - const (tied in the glue)
+   * - ``rz_xbar_rsp_cu``
+     - ``push_valid_i``, ``push_cu_i``, ``push_lane_i``
      - logic
-     - logic (send decode)
+     - flop (``bank_rsp_valid_i``, ``bank_rsp_cu_i``, ``bank_rsp_lane_i``)
    * - ``rz_xbar_rsp_cu``
      - ``push_flit_i``
      - flop
@@ -354,11 +362,12 @@ Results
 -------
 
 The figures below come from ``make synth``, and ``syn/report.sh`` prints
-them from the reports in ``build/syn/<unit>``. The control block, the memory
-port and the crossbar were run once their registered boundaries were merged,
-and the bank once all five units had theirs. Their RTL has not changed since
-those runs. The cells are the instances of the timing
-run after ``repair_timing``, port buffers included, and the area leaves out
+them from the reports in ``build/syn/<unit>``. The control block and the
+memory port were run once their registered boundaries were merged, the bank
+once all five units had theirs, and the crossbar once its send decode had
+moved into its parts. Their RTL has not changed since those runs. The cells
+are the instances of the timing run after ``repair_timing``, port buffers
+included, and the area leaves out
 the RAM black boxes. The slack after ``repair_design`` is the sized state,
 before ``repair_timing`` works on the worst paths. The time is the
 wall-clock time of the run on the shared machine, and the peak memory that
@@ -402,37 +411,37 @@ of the run's OpenROAD process.
      - ``u_rd.check_q`` to ``u_rd.park_mask_q``
    * - ``rz_xbar`` glue
      - ``make synth SYN_UNITS=rz_xbar``
-     - 29,819
-     - 2,489
-     - -141.3
-     - -20.6
-     - -2,970.2
-     - 221
+     - 28,905
+     - 2,331
+     - no path
+     - no path
+     - 0
+     - 0
      - 1.0
-     - 5
-     - ``cu_req_lane_i[0]`` to ``u_req_net.g_bank[1].u_bank/push_normal_i[15]``
+     - 12
+     - none
    * - ``rz_xbar_rsp_cu``
      - ``make synth SYN_UNITS=rz_xbar``
-     - 28,022
-     - 3,899
-     - -212.9
-     - +11.7
+     - 28,121
+     - 3,911
+     - +198.3
+     - +198.3
      - 0
      - 0
      - 0.4
-     - 4
-     - ``push_normal_i[4]`` to ``g_bank[4].u_xpoint/u_normal/storage_q``
+     - 5
+     - ``push_valid_i[7]`` to ``g_bank[7].u_xpoint/u_normal/storage_q[0]``
    * - ``rz_xbar_req_bank``
      - ``make synth SYN_UNITS=rz_xbar``
-     - 165,532
-     - 24,808
-     - -818.5
-     - -79.0
-     - -254,903.7
-     - 6,762
-     - 1.4
-     - 36
-     - ``push_reserved_i[15]`` to ``g_cu[15].u_xpoint/g_reserved_payload.u_reserved/storage_q[0]``
+     - 164,367
+     - 24,584
+     - -594.4
+     - -58.0
+     - -11,907.8
+     - 734
+     - 1.3
+     - 44
+     - ``push_valid_i[11]`` to ``g_cu[11].u_xpoint/g_reserved_payload.u_reserved/storage_q[1]``
    * - ``rz_l1``
      - ``make synth SYN_UNITS=rz_l1``
      - not finished
@@ -474,9 +483,9 @@ Yosys maps the units to these cells, each part counted once per instance:
      -
      - 47,972
    * - ``rz_xbar``
-     - 722
-     - ``rz_xbar_req_bank`` 8 x 140,827, ``rz_xbar_rsp_cu`` 16 x 21,766
-     - 1,475,594
+     - 112
+     - ``rz_xbar_req_bank`` 8 x 139,799, ``rz_xbar_rsp_cu`` 16 x 21,809
+     - 1,467,448
    * - ``rz_l2_bank``
      - 6,819
      - ``rz_scope_detector`` 84,419, ``rz_l2_data`` 51,181, ``rz_l2_mshr``
@@ -493,12 +502,15 @@ hazard check (``u_rd.check_q``) into the parked-read mask, and
 ``repair_timing`` closes it. The control block's is the APB write of an
 event counter, from the registered address decode through the counter's add.
 
-The crossbar's row meets its budget. The glue misses by 20.6 ps on the send
-decode, which has 20% of the cycle between the crossbar's 65% at
-``cu_req_lane_i`` and the column's 45% at ``push_normal_i``, less the clock
-uncertainty, and which fans out to every column across a die of 436 um. The
-column misses by 79.0 ps on the same path inside it, from a push strobe to
-the crosspoint entries it enables (see Paths between units).
+The crossbar's glue is now only wires and tie cells (the 112 Yosys cells are
+the 88 tie cells of the part indices and the 24 black boxes), so its run
+finds no timed path at all, and its instances are the port buffers. The row
+meets its budget by 198.3 ps without ``repair_timing``. The column still
+misses by 58.0 ps, with 734 failing endpoints where it had 6,762, on the path
+from a sender's valid through the send decode to the reserved entries it
+enables (see Paths between units). Its worst path between its own flops,
+from a normal FIFO's count through the arbiters to the offer register, misses
+by 13.0 ps.
 
 The L1's run was stopped for lack of time while Yosys still mapped its
 write-combining buffer (``rz_l1_wcb``, 10 minutes in), so the L1 has no
@@ -539,44 +551,32 @@ of every flop port of the runs above.
      - Slack (ps)
      - Worst path
      - Fix
-   * - ``rz_xbar`` glue
-     - ``cu_req_valid_i``, ``cu_req_bank_i``, ``cu_req_lane_i``, and the
-       columns' ``push_normal_i``
-     - logic facing flop, logic facing logic
-     - -20.6
-     - ``cu_req_lane_i[0]`` to ``u_req_net.g_bank[1].u_bank/push_normal_i[15]``,
-       7 cells
-     - The send decode of the request network fans out from every L1 to all
-       eight columns. Decoding the bank and lane in each column, next to its
-       crosspoints, leaves the glue only wires.
-   * - ``rz_xbar`` glue
-     - ``bank_rsp_valid_i``, ``bank_rsp_cu_i``, ``bank_rsp_lane_i``, and the
-       rows' ``push_normal_i`` and ``push_reserved_i``
-     - logic facing flop, logic facing logic
-     - -19.6
-     - ``bank_rsp_cu_i[13]`` to ``u_rsp_net.g_cu[9].u_cu/push_reserved_i[4]``,
-       8 cells
-     - The same on the response network, from every bank to all 16 rows.
    * - ``rz_xbar_req_bank``
-     - ``push_normal_i``, ``push_reserved_i``
-     - logic facing logic
-     - -79.0 and -76.1
-     - ``push_reserved_i[15]`` to
-       ``g_cu[15].u_xpoint/g_reserved_payload.u_reserved/storage_q[0]``,
-       15 cells, and ``push_normal_i[5]`` to
-       ``g_cu[5].u_xpoint/u_normal/storage_q[0]``, 18 cells
-     - A push strobe enables every bit of a crosspoint entry (about 650 for
-       the normal lane), so it drives a buffer tree of several levels before
-       the hold muxes, about 1,200 ps in all. Moving the send decode into the
-       column gives the column the crossbar's whole 65% (1,625 ps) for the
-       decode and the tree, without a cycle more in the credit loop.
+     - ``push_valid_i``, ``push_bank_i``, ``push_lane_i``
+     - logic facing flop
+     - -58.0, +75.6 and +29.1
+     - ``push_valid_i[11]`` to
+       ``g_cu[11].u_xpoint/g_reserved_payload.u_reserved/storage_q[1]``,
+       26 cells
+     - The valid reaches the crosspoint at about 1,250 ps, after the input
+       delay, about 170 ps of wire buffers across the column and the decode.
+       The reserved FIFO's push then drives a buffer tree to the write select
+       of each entry, and each select a second tree to the 619 hold muxes of
+       its entry, 14 buffers and about 1,160 ps in all. A fix that takes the
+       push out of the enable tree lets every free entry of a crosspoint
+       load the incoming flit in every cycle, with the enables taken from the
+       FIFO's own count and pointers, so that a push only moves the write
+       pointer and the count. A sender spends a credit, so a push never lands
+       on an entry that is full at the start of the cycle (the crosspoint's
+       ``push_*_room_a`` assertions), and the ports would stay cycle-exact.
 
 The port groups of the memory port, the control block and the bank all
 meet their budgets. The tightest are the control block's ``apb_req_i`` at
 +102.9 ps, the memory port's ``fill_valid_o`` at +239.6 ps, and the bank's
 ``rst_ni`` at +5.5 ps (the recovery check through a reset tree of 15 cells)
 and ``xrsp_valid_o`` at +74.2 ps, the bank's after ``repair_design``. The
-crossbar row's tightest is ``push_normal_i`` at +11.7 ps.
+crossbar row's tightest is ``push_valid_i`` at +198.3 ps, and every port
+group of the column but ``push_valid_i`` meets its budget.
 
 Earlier timing fixes
 --------------------
@@ -605,6 +605,8 @@ Open items
 
 The L1 has not been timed with its registered boundaries. The bank misses
 by 2.3 ns inside its own logic, and its ``repair_timing`` has not finished.
+The crossbar's bank column misses by 58.0 ps from a push to its reserved
+entries and by 13.0 ps from a FIFO count to the offer register.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.
