@@ -160,6 +160,11 @@ class rz_tb_case;
         if (dec_at(words, 2, number) && dec_at(words, 3, second))
           env.mem.set_backpressure(number, second);
         else parse_error(line_no, "mem backpressure <ready_pct> <stall_pct>");
+      "aw_hold":
+        if (dec_at(words, 2, number) && dec_at(words, 3, second) && number < second) begin
+          env.mem.aw_hold = number;
+          env.mem.aw_period = second;
+        end else parse_error(line_no, "mem aw_hold <cycles> <period>");
       "poison": if (hex_at(words, 2, addr)) env.mem.poison_read(addr);
                 else parse_error(line_no, "mem poison <addr>");
       "wrerr": if (hex_at(words, 2, addr)) env.mem.poison_write(addr);

@@ -74,6 +74,10 @@ class rz_tb_mem;
   int r_stall_pct = 25;
   int b_stall_pct = 25;
 
+  // AWREADY held low for the first aw_hold cycles of every aw_period
+  int aw_hold = 0;
+  int aw_period = 1;
+
   bit trace;
   longint reads_done;
   longint writes_accepted;
@@ -161,7 +165,7 @@ class rz_tb_mem;
       rz_tb_axi_port port = ports[p];
       rz_axi_rsp_t rsp = vif.axi_rsp[p];
 
-      rsp.aw_ready = rng_pct(aw_ready_pct);
+      rsp.aw_ready = rng_pct(aw_ready_pct) && (cycle % aw_period) >= aw_hold;
       rsp.w_ready = rng_pct(w_ready_pct);
       rsp.ar_ready = rng_pct(ar_ready_pct);
 
