@@ -194,6 +194,12 @@
   // instead, which the drain sends on the reserved lane. The flag sits in
   // another bank where it can, so the acquire itself does not queue behind
   // the streams.
+  //
+  // With few streaming CUs only a handful of heads compete for each freed
+  // MSHR, and Y's load wins one within a few frees, before the drain command
+  // arrives. So every round holds ARREADY low once the MSHRs are full, waits
+  // for the reads already out to come back, and keeps it low until the drain
+  // command reaches Y. No MSHR frees in that time.
   localparam bit [31:0] WcbGiveUp = 32'h0400_0000;
 
   int drain_busy_least;
@@ -213,6 +219,10 @@
     int exercised[3] = '{0, 0, 0};
     longint worst[3] = '{0, 0, 0};
     int streams = 0;
+    int ready_pct = env.mem.ar_ready_pct;
+    bit holding = 1'b0;
+    longint frees;
+    longint quiet_since;
     semaphore done = new(0);
 
     if (NumCu < 3) env.fail_now("promo_drain_normal_lane needs 3 CUs");
@@ -225,9 +235,11 @@
 
     // Every CU but Y streams load misses to the bank. X joins in when too
     // few CUs are left to fill the 64 MSHRs with their 32 miss entries each.
+    // X streams on three wavefronts only, so its acquire finds a free miss
+    // entry while the reads are held and does not wait behind its own loads.
     for (int c = 0; c < NumCu; c++) begin
       if (c == y || (c == x && !x_streams)) continue;
-      for (int w = 4; w < 8; w++) begin
+      for (int w = (c == x) ? 5 : 4; w < 8; w++) begin
         fork
           automatic int cu = c;
           automatic int wf = w;
@@ -267,6 +279,23 @@
                                  rz_tb_miss_pkg::mshr_count[bank]));
         env.wait_cycles(1);
       end
+
+      // Reads stop here. The bank is stuck once all 64 MSHRs are busy and
+      // none has freed for 100 cycles.
+      env.mem.ar_ready_pct = 0;
+      holding = 1'b1;
+      frees = rz_tb_miss_pkg::total_frees[bank];
+      quiet_since = env.cycle;
+      while (rz_tb_miss_pkg::mshr_count[bank] < 64 || env.cycle - quiet_since < 100) begin
+        if (rz_tb_miss_pkg::total_frees[bank] != frees) begin
+          frees = rz_tb_miss_pkg::total_frees[bank];
+          quiet_since = env.cycle;
+        end
+        if (env.cycle - start > 5000)
+          env.fail_now($sformatf("bank %0d did not settle with 64 MSHRs busy and reads held (%0d)",
+                                 bank, rz_tb_miss_pkg::mshr_count[bank]));
+        env.wait_cycles(1);
+      end
       rz_tb_miss_pkg::watch_events.delete();
       rz_tb_miss_pkg::watch_lines.delete();
       rz_tb_miss_pkg::watch_lines[line_of(line)] = 1'b1;
@@ -299,11 +328,18 @@
         int busy = rz_tb_miss_pkg::mshr_count[bank];
         if (busy < drain_busy_least) drain_busy_least = busy;
         if (busy > drain_busy_most) drain_busy_most = busy;
+        // Reads resume at the drain command, or after 2,000 cycles without one
+        if (holding && (drain_cmd_seen() || env.cycle - acquire.issue_cycle > 2000)) begin
+          env.mem.ar_ready_pct = ready_pct;
+          holding = 1'b0;
+        end
         if (env.cycle - acquire.issue_cycle > env.watchdog_cycles)
           env.fail_now($sformatf("round %0d: promoted acquire not answered after %0d cycles",
                                  round, env.watchdog_cycles));
         env.wait_cycles(1);
       end
+      env.mem.ar_ready_pct = ready_pct;
+      holding = 1'b0;
       expect_value(acquire, round + 1, "promo_drain_normal_lane");
       while (!load.done) env.wait_cycles(1);
       access(x, 0, make_load(stored, '1));
@@ -329,6 +365,12 @@
       tb_error($sformatf("the case arose in %0d snapshot, %0d given-up and %0d other-line rounds, one of each needed",
                          exercised[0], exercised[1], exercised[2]));
   endtask
+
+  function bit drain_cmd_seen();
+    foreach (rz_tb_miss_pkg::watch_events[i])
+      if (rz_tb_miss_pkg::watch_events[i].what == rz_tb_miss_pkg::EventDrainCmd) return 1;
+    return 0;
+  endfunction
 
   function bit load_refused(longint unsigned load_line);
     foreach (rz_tb_miss_pkg::watch_events[i]) begin
