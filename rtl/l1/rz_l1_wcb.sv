@@ -79,7 +79,6 @@ module rz_l1_wcb
   wcb_state_e           state_q       [WcbEntries];
   line_t                line_q        [WcbEntries];
   logic [LineBytes-1:0] mask_q        [WcbEntries];
-  logic [LineW-1:0]     data_q        [WcbEntries];
   logic [AgeW-1:0]      age_q         [WcbEntries];
   logic [WcbEntries-1:0] snap_q;
   logic [WcbEntries-1:0] drain_line_q;
@@ -232,74 +231,90 @@ module rz_l1_wcb
   assign pick_line_o = pick_line_q;
 
   // Store target: merge into the open entry of the line, else the first free one
-  logic                 store_merge;
-  logic [WcbIdxW-1:0]   store_idx;
+  logic                  store_merge;
+  logic [WcbEntries-1:0] first_free;
+  logic [WcbEntries-1:0] store_sel;
+  logic [WcbEntries-1:0] alloc_sel;
+
+  always_comb begin
+    first_free = '0;
+    for (int position = WcbEntries - 1; position >= 0; position--) begin
+      if (free_vec[position]) first_free = WcbEntries'(1) << position;
+    end
+  end
 
   assign store_merge = (store_open_vec != '0);
-  assign store_idx = store_merge ? first_index(store_open_vec) : first_index(free_vec);
+  assign store_sel = store_i ? (store_merge ? store_open_vec : first_free) : '0;
+  assign alloc_sel = (store_i && !store_merge) ? first_free : '0;
 
   // Entry state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < WcbEntries; i++) begin
+  // Every entry is written from its own decoded strobes, not at a computed
+  // index, because Yosys's memory passes stall on an array with a write
+  // port per byte.
+  for (genvar i = 0; i < WcbEntries; i++) begin : g_entry
+    logic             close_here;
+    logic             send_here;
+    logic             ack_here;
+    logic [LineW-1:0] data_q;
+
+    assign close_here = close_i && (close_idx_i == WcbIdxW'(i));
+    assign send_here = send_i && (send_idx_i == WcbIdxW'(i));
+    assign ack_here = ack_i && (ack_idx_i == WcbIdxW'(i));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         state_q[i]      <= WCB_FREE;
         line_q[i]       <= '0;
         mask_q[i]       <= '0;
         age_q[i]        <= '0;
         hazard_idx_q[i] <= '0;
         older_q[i]      <= '0;
-      end
-      snap_q       <= '0;
-      drain_line_q <= '0;
-      hazard_q     <= '0;
-    end else begin
-      for (int unsigned i = 0; i < WcbEntries; i++) begin
+        snap_q[i]       <= 1'b0;
+        drain_line_q[i] <= 1'b0;
+        hazard_q[i]     <= 1'b0;
+      end else begin
         if (open_vec[i] && (age_q[i] != '1)) age_q[i] <= age_q[i] + 1'b1;
         if (ack_i && hazard_q[i] && (hazard_idx_q[i] == ack_idx_i)) hazard_q[i] <= 1'b0;
-      end
+        if (snapshot_i) snap_q[i] <= !free_vec[i];
 
-      if (snapshot_i) snap_q <= ~free_vec;
+        older_q[i] <= older_q[i] & ~alloc_sel;
+        if (alloc_sel[i]) begin
+          state_q[i]  <= WCB_OPEN;
+          line_q[i]   <= store_line_i;
+          mask_q[i]   <= store_mask_i;
+          age_q[i]    <= '0;
+          hazard_q[i] <= 1'b0;
+          older_q[i]  <= open_vec & ~alloc_sel;
+        end else if (store_sel[i]) begin
+          mask_q[i] <= mask_q[i] | store_mask_i;
+        end
 
-      if (store_i) begin
-        if (store_merge) begin
-          mask_q[store_idx] <= mask_q[store_idx] | store_mask_i;
-        end else begin
-          state_q[store_idx] <= WCB_OPEN;
-          line_q[store_idx]  <= store_line_i;
-          mask_q[store_idx]  <= store_mask_i;
-          age_q[store_idx]   <= '0;
-          hazard_q[store_idx] <= 1'b0;
-          older_q[store_idx] <= open_vec;
-          for (int unsigned i = 0; i < WcbEntries; i++) older_q[i][store_idx] <= 1'b0;
+        if (close_here) begin
+          state_q[i]      <= close_reserved_i ? WCB_QUEUED_R : WCB_QUEUED_N;
+          hazard_q[i]     <= close_hazard_i;
+          drain_line_q[i] <= close_drain_i;
+          hazard_idx_q[i] <= close_hazard_idx_i;
+        end
+
+        if (send_here) state_q[i] <= send_reserved_i ? WCB_SENT_R : WCB_SENT_N;
+
+        if (ack_here) begin
+          state_q[i]  <= WCB_FREE;
+          snap_q[i]   <= 1'b0;
+          hazard_q[i] <= 1'b0;
         end
       end
-
-      if (close_i) begin
-        state_q[close_idx_i] <= close_reserved_i ? WCB_QUEUED_R : WCB_QUEUED_N;
-        hazard_q[close_idx_i] <= close_hazard_i;
-        drain_line_q[close_idx_i] <= close_drain_i;
-        hazard_idx_q[close_idx_i] <= close_hazard_idx_i;
-      end
-
-      if (send_i) begin
-        state_q[send_idx_i] <= send_reserved_i ? WCB_SENT_R : WCB_SENT_N;
-      end
-
-      if (ack_i) begin
-        state_q[ack_idx_i] <= WCB_FREE;
-        snap_q[ack_idx_i]  <= 1'b0;
-        hazard_q[ack_idx_i] <= 1'b0;
-      end
     end
-  end
 
-  // Line data has no reset, because only allocated entries are read.
-  always_ff @(posedge clk_i) begin
-    if (store_i) begin
+    // Line data has no reset, because only allocated entries are read. It
+    // is kept out of an array, which Yosys would take for a memory.
+    always_ff @(posedge clk_i) begin
       for (int unsigned byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
-        if (store_mask_i[byte_idx]) data_q[store_idx][8*byte_idx+:8] <= store_data_i[8*byte_idx+:8];
+        if (store_sel[i] && store_mask_i[byte_idx]) data_q[8*byte_idx+:8] <= store_data_i[8*byte_idx+:8];
       end
     end
+
+    assign data_o[i] = data_q;
   end
 
   // Normal-lane writes that are not drain lines
@@ -321,7 +336,6 @@ module rz_l1_wcb
     assign state_o[i] = state_q[i];
     assign line_o[i] = line_q[i];
     assign mask_o[i] = mask_q[i];
-    assign data_o[i] = data_q[i];
   end
 
 `ifndef SYNTHESIS
@@ -348,6 +362,8 @@ module rz_l1_wcb
       pick_valid_q && !open_vec[pick_idx_q] |-> $past(close_i) && ($past(close_idx_i) == pick_idx_q));
   store_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_i |-> store_merge || free_o);
+  store_one_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(store_open_vec));
   reserved_is_drain_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_i && close_reserved_i |-> close_drain_i);
   close_open_a :
