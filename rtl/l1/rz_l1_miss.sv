@@ -151,12 +151,7 @@ module rz_l1_miss
   end
 
   function automatic logic [MissIdxW-1:0] first_index(logic [MissEntries-1:0] vec);
-    logic [MissIdxW-1:0] index;
-    index = '0;
-    for (int position = MissEntries - 1; position >= 0; position--) begin
-      if (vec[position]) index = MissIdxW'(position);
-    end
-    return index;
+    return MissIdxW'(lowest_set(32'(vec)));
   endfunction
 
   // Free entries, counted in a register because the CU admission check in
@@ -342,9 +337,13 @@ module rz_l1_miss
 
       if (fill_done_i) state_q[fill_done_idx_i] <= MISS_FREE;
 
+      // The fields are written into the first free entry in every cycle,
+      // so the allocation, which is decided late in stage 1, does not have
+      // to enable some 4,000 flops. A free entry's fields are never read.
+      if (free_vec != '0) entry_q[alloc_idx_o] <= alloc_entry_i;
+
       if (alloc_i) begin
         state_q[alloc_idx_o] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
-        entry_q[alloc_idx_o] <= alloc_entry_i;
         no_install_q[alloc_idx_o] <= alloc_no_install_i;
         covered_q[alloc_idx_o] <= 1'b0;
         slot_held_q[alloc_idx_o] <= alloc_out_i && alloc_entry_i.needs_slot;
@@ -364,15 +363,14 @@ module rz_l1_miss
   logic [WaiterIdxW-1:0]    waiter_replay_idx;
 
   always_comb begin
-    waiter_alloc_idx = '0;
-    waiter_replay_idx = '0;
-    for (int i = WaiterEntries - 1; i >= 0; i--) begin
+    for (int unsigned i = 0; i < WaiterEntries; i++) begin
       waiter_free_vec[i] = !waiter_valid_q[i];
       waiter_match_vec[i] = waiter_valid_q[i] && (waiter_entry_q[i] == replay_idx_i);
-      if (waiter_free_vec[i]) waiter_alloc_idx = WaiterIdxW'(i);
-      if (waiter_match_vec[i]) waiter_replay_idx = WaiterIdxW'(i);
     end
   end
+
+  assign waiter_alloc_idx = WaiterIdxW'(lowest_set(32'(waiter_free_vec)));
+  assign waiter_replay_idx = WaiterIdxW'(lowest_set(32'(waiter_match_vec)));
 
   assign waiter_free_o = (waiter_free_vec != '0);
   assign replay_found_o = (waiter_match_vec != '0);

@@ -79,6 +79,26 @@ package rz_l1_pkg;
     logic [MissIdxW-1:0] miss;
   } stage_t;
 
+  // Index of the lowest set bit of up to 32 entries, zero when none is set.
+  // It is a tree of 2:1 selects, five deep, because a loop that keeps the
+  // last match maps to a chain as long as the vector.
+  function automatic logic [4:0] lowest_set(logic [31:0] vec);
+    logic        found[32];
+    logic [4:0]  index[32];
+    for (int unsigned position = 0; position < 32; position++) begin
+      found[position] = vec[position];
+      index[position] = '0;
+    end
+    for (int unsigned level = 0; level < 5; level++) begin
+      for (int unsigned node = 0; node < (32 >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
+        index[node][level] = !found[2*node];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return found[0] ? index[0] : '0;
+  endfunction
+
   function automatic logic has_acquire(rz_order_e order);
     return (order == RZ_ORD_ACQUIRE) || (order == RZ_ORD_ACQ_REL);
   endfunction

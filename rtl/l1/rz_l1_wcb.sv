@@ -122,12 +122,7 @@ module rz_l1_wcb
   end
 
   function automatic logic [WcbIdxW-1:0] first_index(logic [WcbEntries-1:0] vec);
-    logic [WcbIdxW-1:0] index;
-    index = '0;
-    for (int position = WcbEntries - 1; position >= 0; position--) begin
-      if (vec[position]) index = WcbIdxW'(position);
-    end
-    return index;
+    return WcbIdxW'(lowest_set(32'(vec)));
   endfunction
 
   assign free_o = (free_vec != '0);
@@ -237,15 +232,39 @@ module rz_l1_wcb
   logic [WcbEntries-1:0] alloc_sel;
 
   always_comb begin
-    first_free = '0;
-    for (int position = WcbEntries - 1; position >= 0; position--) begin
-      if (free_vec[position]) first_free = WcbEntries'(1) << position;
-    end
+    for (int unsigned i = 0; i < WcbEntries; i++) first_free[i] = (first_index(free_vec) == WcbIdxW'(i)) && free_vec[i];
   end
 
   assign store_merge = (store_open_vec != '0);
   assign store_sel = store_i ? (store_merge ? store_open_vec : first_free) : '0;
   assign alloc_sel = (store_i && !store_merge) ? first_free : '0;
+
+  // The mask and the data of a store are written one cycle late, from
+  // registers, because the entry is known only late in stage 1 and enables
+  // over 8,000 flops. Nothing reads them earlier. The next store comes two
+  // cycles later at the soonest, and a line closed now is read for its flit
+  // two cycles later at the soonest, after the bank pick.
+  logic [WcbEntries-1:0] write_sel_q;
+  logic [WcbEntries-1:0] write_fresh_q;
+  logic [LineBytes-1:0]  write_mask_q;
+  logic [LineW-1:0]      write_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_sel_q   <= '0;
+      write_fresh_q <= '0;
+    end else begin
+      write_sel_q   <= store_sel;
+      write_fresh_q <= alloc_sel;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_i) begin
+      write_mask_q <= store_mask_i;
+      write_data_q <= store_data_i;
+    end
+  end
 
   // Entry state
   // Every entry is written from its own decoded strobes, not at a computed
@@ -281,13 +300,12 @@ module rz_l1_wcb
         if (alloc_sel[i]) begin
           state_q[i]  <= WCB_OPEN;
           line_q[i]   <= store_line_i;
-          mask_q[i]   <= store_mask_i;
           age_q[i]    <= '0;
           hazard_q[i] <= 1'b0;
           older_q[i]  <= open_vec & ~alloc_sel;
-        end else if (store_sel[i]) begin
-          mask_q[i] <= mask_q[i] | store_mask_i;
         end
+
+        if (write_sel_q[i]) mask_q[i] <= (write_fresh_q[i] ? '0 : mask_q[i]) | write_mask_q;
 
         if (close_here) begin
           state_q[i]      <= close_reserved_i ? WCB_QUEUED_R : WCB_QUEUED_N;
@@ -310,7 +328,7 @@ module rz_l1_wcb
     // is kept out of an array, which Yosys would take for a memory.
     always_ff @(posedge clk_i) begin
       for (int unsigned byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
-        if (store_sel[i] && store_mask_i[byte_idx]) data_q[8*byte_idx+:8] <= store_data_i[8*byte_idx+:8];
+        if (write_sel_q[i] && write_mask_q[byte_idx]) data_q[8*byte_idx+:8] <= write_data_q[8*byte_idx+:8];
       end
     end
 
@@ -362,6 +380,8 @@ module rz_l1_wcb
       pick_valid_q && !open_vec[pick_idx_q] |-> $past(close_i) && ($past(close_idx_i) == pick_idx_q));
   store_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_i |-> store_merge || free_o);
+  late_write_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_sel_q != '0) |-> !store_i);
   store_one_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(store_open_vec));
   reserved_is_drain_line_a :
