@@ -116,13 +116,12 @@ module rz_l1
   // Unit interconnect
   logic                   array_hit;
   logic [WayW-1:0]        array_hit_way;
-  logic [WayW-1:0]        victim_way;
+  logic [WayW-1:0]        fill_way;
+  logic [SetW-1:0]        fill_set;
+  logic                   s1_fill;
   logic [LineW-1:0]       data_rdata;
   logic                   tag_read;
   logic [SetW-1:0]        tag_read_set;
-  logic                   tag_write;
-  logic [SetW-1:0]        tag_write_set;
-  logic [L1TagW-1:0]      tag_wdata;
   logic                   data_req;
   logic                   data_write;
   logic [SetW-1:0]        data_set;
@@ -261,12 +260,10 @@ module rz_l1
       .done_idx_i       (miss_done_idx),
       .retire_o         (retire),
       .retire_idx_o     (retire_idx),
-      .victim_way_i     (victim_way),
       .tag_read_o       (tag_read),
       .tag_read_set_o   (tag_read_set),
-      .tag_write_o      (tag_write),
-      .tag_write_set_o  (tag_write_set),
-      .tag_wdata_o      (tag_wdata),
+      .fill_set_o       (fill_set),
+      .fill_way_i       (fill_way),
       .s1_valid_o       (s1_valid),
       .s1_o             (s1),
       .s1_data_o        (s1_data)
@@ -274,42 +271,40 @@ module rz_l1
 
   // Arrays
   assign s1_load_hit = s1_valid && (s1.op == OP_LOAD) && array_hit;
+  assign s1_fill = s1_valid && (s1.op == OP_INSTALL);
 
   rz_l1_array u_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tag_read_i     (tag_read),
-      .tag_read_set_i (tag_read_set),
-      .tag_write_i    (tag_write),
-      .tag_write_set_i(tag_write_set),
-      .tag_way_i      (victim_way),
-      .tag_wdata_i    (tag_wdata),
-      .lookup_i       (s1_lookup),
-      .lookup_set_i   (s1_set),
-      .lookup_tag_i   (s1_line[LineAddrW-1:SetW]),
-      .lookup_hit_o   (array_hit),
-      .lookup_way_o   (array_hit_way),
-      .hold_i         (s1_valid && (s1.op == OP_INSTALL)),
-      .hold_set_i     (s1_set),
-      .hold_way_i     (s1.way),
-      .victim_way_o   (victim_way),
-      .data_req_i     (data_req),
-      .data_write_i   (data_write),
-      .data_set_i     (data_set),
-      .data_way_i     (data_way),
-      .data_wdata_i   (data_wdata),
-      .data_rdata_o   (data_rdata),
-      .evict_i        (tag_write),
-      .drop_i         ((s1_atomic || s1_atomic_done) && array_hit),
-      .drop_set_i     (s1_set),
-      .drop_way_i     (array_hit_way),
-      .install_i      (install),
-      .install_set_i  (s1_set),
-      .install_way_i  (s1.way),
-      .touch_i        (s1_load_hit || install),
-      .touch_set_i    (s1_set),
-      .touch_way_i    (s1_load_hit ? array_hit_way : s1.way),
-      .flash_i        (flash_now)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tag_read_i      (tag_read),
+      .tag_read_set_i  (tag_read_set),
+      .lookup_i        (s1_lookup),
+      .lookup_set_i    (s1_set),
+      .lookup_tag_i    (s1_line[LineAddrW-1:SetW]),
+      .lookup_hit_o    (array_hit),
+      .lookup_way_o    (array_hit_way),
+      .fill_set_i      (fill_set),
+      .fill_i          (s1_fill),
+      .fill_write_i    (s1_fill && !s1.err),
+      .fill_write_set_i(s1_set),
+      .fill_write_tag_i(s1_line[LineAddrW-1:SetW]),
+      .fill_way_o      (fill_way),
+      .data_req_i      (data_req),
+      .data_write_i    (data_write),
+      .data_set_i      (data_set),
+      .data_way_i      (data_way),
+      .data_wdata_i    (data_wdata),
+      .data_rdata_o    (data_rdata),
+      .drop_i          ((s1_atomic || s1_atomic_done) && array_hit),
+      .drop_set_i      (s1_set),
+      .drop_way_i      (array_hit_way),
+      .install_i       (install),
+      .install_set_i   (s1_set),
+      .install_way_i   (fill_way),
+      .touch_i         (s1_load_hit || install),
+      .touch_set_i     (s1_set),
+      .touch_way_i     (s1_load_hit ? array_hit_way : fill_way),
+      .flash_i         (flash_now)
   );
 
   // Response path
@@ -325,6 +320,7 @@ module rz_l1
       .array_hit_i    (array_hit),
       .array_hit_way_i(array_hit_way),
       .no_install_i   (miss_no_install[s1.miss]),
+      .fill_way_i     (fill_way),
       .data_req_o     (data_req),
       .data_write_o   (data_write),
       .data_set_o     (data_set),

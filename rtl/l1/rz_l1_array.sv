@@ -6,13 +6,9 @@ module rz_l1_array
     input  logic              clk_i,
     input  logic              rst_ni,
 
-    // Tag ports, never both in one cycle
+    // Tag read in stage 0
     input  logic              tag_read_i,
     input  logic [SetW-1:0]   tag_read_set_i,
-    input  logic              tag_write_i,
-    input  logic [SetW-1:0]   tag_write_set_i,
-    input  logic [WayW-1:0]   tag_way_i,
-    input  logic [L1TagW-1:0] tag_wdata_i,
 
     // Hit compare on the tags read in the previous cycle
     input  logic              lookup_i,
@@ -21,11 +17,14 @@ module rz_l1_array
     output logic              lookup_hit_o,
     output logic [WayW-1:0]   lookup_way_o,
 
-    // Victim for tag_write_set_i, never the way named by the hold inputs
-    input  logic              hold_i,
-    input  logic [SetW-1:0]   hold_set_i,
-    input  logic [WayW-1:0]   hold_way_i,
-    output logic [WayW-1:0]   victim_way_o,
+    // Fill victim: the set of the fill in stage 0, and the victim way of
+    // the fill in stage 1, whose tag is written in that cycle
+    input  logic [SetW-1:0]   fill_set_i,
+    input  logic              fill_i,
+    input  logic              fill_write_i,
+    input  logic [SetW-1:0]   fill_write_set_i,
+    input  logic [L1TagW-1:0] fill_write_tag_i,
+    output logic [WayW-1:0]   fill_way_o,
 
     // Data port
     input  logic              data_req_i,
@@ -36,7 +35,6 @@ module rz_l1_array
     output logic [LineW-1:0]  data_rdata_o,
 
     // Valid and PLRU updates
-    input  logic              evict_i,
     input  logic              drop_i,
     input  logic [SetW-1:0]   drop_set_i,
     input  logic [WayW-1:0]   drop_way_i,
@@ -54,12 +52,12 @@ module rz_l1_array
   logic [L1TagW-1:0] tag_rdata[L1Ways];
 
   // Tag RAMs, one per way
-  // The write has its own address, which comes from fill work only, so the
-  // CU request that picks the read address never reaches a tag write.
+  // A fill writes its tag from stage 1, so the CU request that picks the
+  // read address never reaches a tag write.
   for (genvar way = 0; way < L1Ways; way++) begin : g_tag
     logic way_write;
 
-    assign way_write = tag_write_i && (tag_way_i == WayW'(way));
+    assign way_write = fill_write_i && (fill_way_o == WayW'(way));
 
     rz_ram_1r1w #(
         .Depth(L1Sets),
@@ -67,12 +65,30 @@ module rz_l1_array
     ) u_tag_ram (
         .clk_i  (clk_i),
         .we_i   (way_write),
-        .waddr_i(tag_write_set_i),
-        .wdata_i(tag_wdata_i),
+        .waddr_i(fill_write_set_i),
+        .wdata_i(fill_write_tag_i),
         .re_i   (tag_read_i),
         .raddr_i(tag_read_set_i),
         .rdata_o(tag_rdata[way])
     );
+  end
+
+  // A read in the cycle of a tag write to its set returns the old tag, so
+  // the written tag is kept beside it and the compare takes it instead.
+  logic              bypass_q;
+  logic [WayW-1:0]   bypass_way_q;
+  logic [L1TagW-1:0] bypass_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q     <= 1'b0;
+      bypass_way_q <= '0;
+      bypass_tag_q <= '0;
+    end else if (tag_read_i) begin
+      bypass_q     <= fill_write_i && (fill_write_set_i == tag_read_set_i);
+      bypass_way_q <= fill_way_o;
+      bypass_tag_q <= fill_write_tag_i;
+    end
   end
 
   // Data RAM, indexed by set and way
@@ -94,7 +110,11 @@ module rz_l1_array
   always_comb begin
     lookup_way_o = '0;
     for (int unsigned way = 0; way < L1Ways; way++) begin
-      hit_ways[way] = valid_q[lookup_set_i][way] && (tag_rdata[way] == lookup_tag_i);
+      if (bypass_q && (bypass_way_q == WayW'(way))) begin
+        hit_ways[way] = valid_q[lookup_set_i][way] && (bypass_tag_q == lookup_tag_i);
+      end else begin
+        hit_ways[way] = valid_q[lookup_set_i][way] && (tag_rdata[way] == lookup_tag_i);
+      end
       if (hit_ways[way]) lookup_way_o = WayW'(way);
     end
   end
@@ -102,10 +122,30 @@ module rz_l1_array
   assign lookup_hit_o = (hit_ways != '0);
 
   // Victim choice
-  // The held way is being installed one stage later, so we count it as valid
-  // and as already touched. Otherwise two back-to-back fills of one set could
-  // pick the same way.
-  logic              hold_here;
+  // The valid bits and the PLRU state of the fill's set are registered in
+  // stage 0, and its victim is chosen from them in stage 1. The fill ahead
+  // of it, if it was in stage 1 then and in the same set, is being
+  // installed, so we count its way as valid and as already touched.
+  // Otherwise two back-to-back fills of one set could pick the same way.
+  logic [L1Ways-1:0] snap_valid_q;
+  logic [L1Ways-2:0] snap_plru_q;
+  logic              snap_hold_q;
+  logic [WayW-1:0]   snap_hold_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_valid_q    <= '0;
+      snap_plru_q     <= '0;
+      snap_hold_q     <= 1'b0;
+      snap_hold_way_q <= '0;
+    end else begin
+      snap_valid_q    <= valid_q[fill_set_i];
+      snap_plru_q     <= plru_q[fill_set_i];
+      snap_hold_q     <= fill_i && (fill_write_set_i == fill_set_i);
+      snap_hold_way_q <= fill_way_o;
+    end
+  end
+
   logic [L1Ways-1:0] victim_valid;
   logic [L1Ways-2:0] victim_plru;
   logic [L1Ways-2:0] held_plru;
@@ -113,18 +153,16 @@ module rz_l1_array
   logic [L1Ways-2:0] unused_plru;
   logic [WayW-1:0]   unused_victim;
 
-  assign hold_here = hold_i && (hold_set_i == tag_write_set_i);
-
   rz_plru_tree #(
       .Ways(L1Ways)
   ) u_victim_touch (
-      .state_i    (plru_q[tag_write_set_i]),
-      .touch_way_i(hold_way_i),
+      .state_i    (snap_plru_q),
+      .touch_way_i(snap_hold_way_q),
       .state_o    (held_plru),
       .victim_o   (unused_victim)
   );
 
-  assign victim_plru = hold_here ? held_plru : plru_q[tag_write_set_i];
+  assign victim_plru = snap_hold_q ? held_plru : snap_plru_q;
 
   rz_plru_tree #(
       .Ways(L1Ways)
@@ -136,11 +174,11 @@ module rz_l1_array
   );
 
   always_comb begin
-    victim_valid = valid_q[tag_write_set_i];
-    if (hold_here) victim_valid[hold_way_i] = 1'b1;
-    victim_way_o = plru_victim;
+    victim_valid = snap_valid_q;
+    if (snap_hold_q) victim_valid[snap_hold_way_q] = 1'b1;
+    fill_way_o = plru_victim;
     for (int way = L1Ways - 1; way >= 0; way--) begin
-      if (!victim_valid[way]) victim_way_o = WayW'(way);
+      if (!victim_valid[way]) fill_way_o = WayW'(way);
     end
   end
 
@@ -168,7 +206,7 @@ module rz_l1_array
       if (flash_i) begin
         for (int unsigned set = 0; set < L1Sets; set++) valid_q[set] <= '0;
       end else begin
-        if (evict_i) valid_q[tag_write_set_i][tag_way_i] <= 1'b0;
+        if (fill_write_i) valid_q[fill_write_set_i][fill_way_o] <= 1'b0;
         if (drop_i) valid_q[drop_set_i][drop_way_i] <= 1'b0;
         if (install_i) valid_q[install_set_i][install_way_i] <= 1'b1;
       end
@@ -179,13 +217,9 @@ module rz_l1_array
 `ifndef SYNTHESIS
   hit_onehot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_i |-> $onehot0(hit_ways));
-  tag_port_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tag_read_i && tag_write_i));
-  evict_with_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evict_i |-> tag_write_i);
-  install_not_evicted_a :
+  install_is_fill_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      install_i && evict_i |-> (install_set_i != tag_write_set_i) || (install_way_i != tag_way_i));
+      install_i |-> fill_write_i && (install_set_i == fill_write_set_i) && (install_way_i == fill_way_o));
   install_not_dropped_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(install_i && drop_i));
 `endif

@@ -23,25 +23,35 @@ module rz_l1_fill
   localparam int unsigned PtrW = MissIdxW;
 
   fill_rec_t       rec_q[Depth];
+  fill_rec_t       head_q;
   logic [PtrW-1:0] write_ptr_q;
   logic [PtrW-1:0] read_ptr_q;
   logic [PtrW:0]   count_q;
+  logic [PtrW-1:0] next_read_ptr;
 
+  // The head record is kept in a register of its own, so the front end's
+  // pick starts at a flop and not behind a 32-way read mux. It is loaded
+  // from the record the read pointer moves to, or from the one pushed into
+  // that slot.
   assign valid_o = (count_q != '0);
-  assign head_o = rec_q[read_ptr_q];
+  assign head_o = head_q;
+  assign next_read_ptr = pop_i ? read_ptr_q + 1'b1 : read_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
+      head_q      <= '0;
       for (int unsigned i = 0; i < Depth; i++) rec_q[i] <= '0;
     end else begin
       if (push_i) begin
         rec_q[write_ptr_q] <= push_rec_i;
         write_ptr_q <= write_ptr_q + 1'b1;
       end
-      if (pop_i) read_ptr_q <= read_ptr_q + 1'b1;
+      read_ptr_q <= next_read_ptr;
+      if (push_i && (write_ptr_q == next_read_ptr)) head_q <= push_rec_i;
+      else if (pop_i) head_q <= rec_q[read_ptr_q + 1'b1];
       if (push_i && !pop_i) count_q <= count_q + 1'b1;
       else if (pop_i && !push_i) count_q <= count_q - 1'b1;
     end
@@ -65,6 +75,8 @@ module rz_l1_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (32'(count_q) < Depth) || pop_i);
   pop_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> valid_o);
+  head_record_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (head_q == rec_q[read_ptr_q]));
 `endif
 
 endmodule

@@ -47,13 +47,11 @@ module rz_l1_front
     output logic                   retire_o,
     output logic [MissIdxW-1:0]    retire_idx_o,
 
-    // Tag ports
-    input  logic [WayW-1:0]        victim_way_i,
+    // Tag read, and the fill's set and its victim a cycle later
     output logic                   tag_read_o,
     output logic [SetW-1:0]        tag_read_set_o,
-    output logic                   tag_write_o,
-    output logic [SetW-1:0]        tag_write_set_o,
-    output logic [L1TagW-1:0]      tag_wdata_o,
+    output logic [SetW-1:0]        fill_set_o,
+    input  logic [WayW-1:0]        fill_way_i,
 
     // Stage 1
     output logic                   s1_valid_o,
@@ -78,20 +76,26 @@ module rz_l1_front
   // free, and into the two-entry buffer otherwise. The ready falls for the
   // next cycle when the buffer could then be full, counting a request in
   // every cycle the ready is high, so it never depends on the valid.
-  logic [1:0] held_count_q;
-  cu_req_t    held_q      [2];
-  logic       ready_q;
-  logic       cu_take;
-  logic       cu_valid;
-  cu_req_t    cu_head;
-  logic       cu_fire;
-  logic       held_pop;
-  logic       held_push;
-  logic [1:0] held_bound;
+  // The offered request is written into the slot behind the held ones
+  // whenever it is taken, and counts as held only if stage 0 did not take
+  // it. Its write enable thus never waits for the slot pick. The ready
+  // keeps that slot free.
+  logic [1:0]    held_count_q;
+  cu_req_t [1:0] held_q;
+  logic          held_read_q;
+  logic          held_write_q;
+  logic          ready_q;
+  logic          cu_take;
+  logic          cu_valid;
+  cu_req_t       cu_head;
+  logic          cu_fire;
+  logic          held_pop;
+  logic          held_push;
+  logic [1:0]    held_bound;
 
   assign cu_take = cu_req_valid_i && ready_q;
   assign cu_valid = (held_count_q != '0) || cu_take;
-  assign cu_head = (held_count_q != '0) ? held_q[0] : cu_req_i;
+  assign cu_head = (held_count_q != '0) ? held_q[held_read_q] : cu_req_i;
   assign held_pop = cu_fire && (held_count_q != '0);
   assign held_push = cu_take && !(cu_fire && (held_count_q == '0));
   assign held_bound = held_count_q + 2'(ready_q) - 2'(held_pop);
@@ -100,15 +104,20 @@ module rz_l1_front
     if (!rst_ni) begin
       ready_q      <= 1'b0;
       held_count_q <= '0;
+      held_read_q  <= 1'b0;
+      held_write_q <= 1'b0;
     end else begin
       ready_q      <= (held_bound < 2'd2);
       held_count_q <= held_count_q + 2'(held_push) - 2'(held_pop);
+      if (held_pop) held_read_q <= !held_read_q;
+      if (held_push) held_write_q <= !held_write_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (held_pop) held_q[0] <= held_q[1];
-    if (held_push) held_q[1'(held_count_q-2'(held_pop))] <= cu_req_i;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (cu_take && (held_write_q == 1'(slot))) held_q[slot] <= cu_req_i;
+    end
   end
 
   assign cu_req_ready_o = ready_q;
@@ -118,6 +127,7 @@ module rz_l1_front
   // but the CU's own depends on flops only. A registered response takes a
   // free slot at once and waits in the fill buffer otherwise.
   logic      s1_is_store;
+  logic      s1_install;
   logic      engine_replay;
   logic      engine_finish;
   logic      front_free;
@@ -132,6 +142,7 @@ module rz_l1_front
   logic      item_install;
 
   assign s1_is_store = s1_valid_q && (s1_q.op == OP_STORE);
+  assign s1_install = s1_valid_q && (s1_q.op == OP_INSTALL);
   assign engine_replay = current_valid_q && replay_found_i;
   assign engine_finish = current_valid_q && !replay_found_i;
   assign front_free = !s1_is_store && !engine_replay;
@@ -178,13 +189,11 @@ module rz_l1_front
   // Tag ports
   // An atomic response looks its line up again, because a fill fetched
   // before the atomic was performed may have been installed meanwhile.
-  // Only fill work writes the tags, so the write set, the victim and the
-  // write enable never see the CU request.
+  // A fill's victim is chosen and its tag written in stage 1, so the CU
+  // request never reaches either.
   assign tag_read_o = (cu_fire && (cu_head.op != RZ_OP_FENCE)) || (select_item && item.atomic);
   assign tag_read_set_o = item_waiting ? item_line[SetW-1:0] : cu_head.addr[OffsetW+:SetW];
-  assign tag_write_o = item_install && !item.err;
-  assign tag_write_set_o = item_line[SetW-1:0];
-  assign tag_wdata_o = item_line[LineAddrW-1:SetW];
+  assign fill_set_o = item_line[SetW-1:0];
 
   // Fill buffer and miss table events
   assign fill_push_o = rsp_data_i && !bypass_item;
@@ -217,13 +226,12 @@ module rz_l1_front
       if (select_replay) begin
         s1_q.op   <= OP_REPLAY;
         s1_q.addr <= AddrW'({current_set_q, OffsetW'(0)});
-        s1_q.way  <= current_way_q;
+        s1_q.way  <= s1_install ? fill_way_i : current_way_q;
         s1_q.tag  <= replay_tag_i;
         s1_q.err  <= current_err_q;
       end else if (select_item) begin
         s1_q.op        <= item.atomic ? OP_RESPOND : OP_INSTALL;
         s1_q.addr      <= {item_line, OffsetW'(0)};
-        s1_q.way       <= victim_way_i;
         s1_q.tag       <= miss_entry_i[item.miss_idx].tag;
         s1_q.err       <= item.err;
         s1_q.flash     <= item.atomic && has_acquire(miss_entry_i[item.miss_idx].order) &&
@@ -258,11 +266,14 @@ module rz_l1_front
         current_valid_q <= 1'b1;
         current_idx_q   <= item.miss_idx;
         current_set_q   <= item_line[SetW-1:0];
-        current_way_q   <= victim_way_i;
         current_err_q   <= item.err;
       end else if (engine_finish) begin
         current_valid_q <= 1'b0;
       end
+
+      // The victim is known in the install's stage 1, the cycle in which a
+      // first replay may already read it
+      if (s1_install) current_way_q <= fill_way_i;
     end
   end
 
@@ -295,6 +306,8 @@ module rz_l1_front
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_count_q <= 2'd2);
   held_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cu_take && (held_count_q != '0) |-> held_push);
+  held_slot_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> (held_count_q < 2'd2));
   tag_set_cu_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cu_fire && (cu_head.op != RZ_OP_FENCE) |-> tag_read_set_o == cu_head.addr[OffsetW+:SetW]);

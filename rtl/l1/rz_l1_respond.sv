@@ -23,6 +23,7 @@ module rz_l1_respond
     input  logic             array_hit_i,
     input  logic [WayW-1:0]  array_hit_way_i,
     input  logic             no_install_i,
+    input  logic [WayW-1:0]  fill_way_i,
 
     // Data RAM
     output logic             data_req_o,
@@ -146,6 +147,7 @@ module rz_l1_respond
     end else if (s1_install && !s1_i.err) begin
       data_req_o = 1'b1;
       data_write_o = 1'b1;
+      data_way_o = fill_way_i;
     end
   end
 
