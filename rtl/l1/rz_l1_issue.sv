@@ -74,18 +74,45 @@ module rz_l1_issue
 
   // Bank queues. The head of each queue sits in a register of its own, so
   // the bank pick starts at flops and not behind a FIFO read mux. The FIFO
-  // holds what queues behind the head, and a push into an empty queue goes
-  // straight to the head.
+  // holds what queues behind the head.
+  // A push from stage 1 lands in a staging register and joins its queue in
+  // the next cycle, so the late queueing decision enables no more than the
+  // staging register. The staged descriptor already counts as the tail of
+  // its queue, and as the head of an empty one, so the pick sees exactly
+  // the queue it would have seen had the push gone straight in.
+  logic [NumBanks-1:0] stage_normal_q;
+  issue_desc_t         stage_desc_q;
+  logic                stage_drain_q;
+  logic [BankW-1:0]    stage_drain_bank_q;
+  logic [WcbIdxW-1:0]  stage_drain_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_normal_q     <= '0;
+      stage_desc_q       <= '0;
+      stage_drain_q      <= 1'b0;
+      stage_drain_bank_q <= '0;
+      stage_drain_idx_q  <= '0;
+    end else begin
+      stage_normal_q     <= normal_push_i;
+      stage_desc_q       <= normal_desc_i;
+      stage_drain_q      <= drain_push_i;
+      stage_drain_bank_q <= drain_bank_i;
+      stage_drain_idx_q  <= drain_idx_i;
+    end
+  end
+
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue
     logic [NormalRestCountW-1:0] unused_normal_count;
     logic [ DrainRestCountW-1:0] unused_drain_count;
+    logic                        normal_staged;
     logic                        normal_load;
     logic                        normal_rest_push;
     logic                        normal_rest_valid;
     issue_desc_t                 normal_rest_head;
     logic                        normal_head_valid_q;
     issue_desc_t                 normal_head_q;
-    logic                        drain_push;
+    logic                        drain_staged;
     logic                        drain_load;
     logic                        drain_rest_push;
     logic                        drain_rest_valid;
@@ -93,16 +120,21 @@ module rz_l1_issue
     logic                        drain_head_valid_q;
     logic        [  WcbIdxW-1:0] drain_head_q;
 
+    assign normal_staged = stage_normal_q[bank];
     assign normal_load = !normal_head_valid_q || normal_pop[bank];
-    assign normal_rest_push = normal_push_i[bank] && !(normal_load && !normal_rest_valid);
+    assign normal_rest_push = normal_staged && normal_head_valid_q &&
+        !(normal_pop[bank] && !normal_rest_valid);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         normal_head_valid_q <= 1'b0;
         normal_head_q       <= '0;
-      end else if (normal_load) begin
-        normal_head_valid_q <= normal_rest_valid || normal_push_i[bank];
-        normal_head_q       <= normal_rest_valid ? normal_rest_head : normal_desc_i;
+      end else if (!normal_head_valid_q) begin
+        normal_head_valid_q <= normal_staged && !normal_pop[bank];
+        normal_head_q       <= stage_desc_q;
+      end else if (normal_pop[bank]) begin
+        normal_head_valid_q <= normal_rest_valid || normal_staged;
+        normal_head_q       <= normal_rest_valid ? normal_rest_head : stage_desc_q;
       end
     end
 
@@ -114,27 +146,30 @@ module rz_l1_issue
         .rst_ni      (rst_ni),
         .push_valid_i(normal_rest_push),
         .push_ready_o(normal_ready[bank]),
-        .push_data_i (normal_desc_i),
+        .push_data_i (stage_desc_q),
         .pop_valid_o (normal_rest_valid),
         .pop_ready_i (normal_load),
         .pop_data_o  (normal_rest_head),
         .count_o     (unused_normal_count)
     );
 
-    assign normal_valid[bank] = normal_head_valid_q;
-    assign normal_head[bank]  = normal_head_q;
+    assign normal_valid[bank] = normal_head_valid_q || normal_staged;
+    assign normal_head[bank]  = normal_head_valid_q ? normal_head_q : stage_desc_q;
 
-    assign drain_push = drain_push_i && (drain_bank_i == BankW'(bank));
+    assign drain_staged = stage_drain_q && (stage_drain_bank_q == BankW'(bank));
     assign drain_load = !drain_head_valid_q || drain_pop[bank];
-    assign drain_rest_push = drain_push && !(drain_load && !drain_rest_valid);
+    assign drain_rest_push = drain_staged && drain_head_valid_q && !(drain_pop[bank] && !drain_rest_valid);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         drain_head_valid_q <= 1'b0;
         drain_head_q       <= '0;
-      end else if (drain_load) begin
-        drain_head_valid_q <= drain_rest_valid || drain_push;
-        drain_head_q       <= drain_rest_valid ? drain_rest_head : drain_idx_i;
+      end else if (!drain_head_valid_q) begin
+        drain_head_valid_q <= drain_staged && !drain_pop[bank];
+        drain_head_q       <= stage_drain_idx_q;
+      end else if (drain_pop[bank]) begin
+        drain_head_valid_q <= drain_rest_valid || drain_staged;
+        drain_head_q       <= drain_rest_valid ? drain_rest_head : stage_drain_idx_q;
       end
     end
 
@@ -146,15 +181,15 @@ module rz_l1_issue
         .rst_ni      (rst_ni),
         .push_valid_i(drain_rest_push),
         .push_ready_o(drain_ready[bank]),
-        .push_data_i (drain_idx_i),
+        .push_data_i (stage_drain_idx_q),
         .pop_valid_o (drain_rest_valid),
         .pop_ready_i (drain_load),
         .pop_data_o  (drain_rest_head),
         .count_o     (unused_drain_count)
     );
 
-    assign drain_valid[bank] = drain_head_valid_q;
-    assign drain_head[bank]  = drain_head_q;
+    assign drain_valid[bank] = drain_head_valid_q || drain_staged;
+    assign drain_head[bank]  = drain_head_valid_q ? drain_head_q : stage_drain_idx_q;
   end
 
   // Credits
@@ -447,15 +482,18 @@ module rz_l1_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       xreq_valid_o && (xreq_lane_o == RZ_LANE_RESERVED) |->
       (xreq_o.kind == RZ_XREQ_DRAIN_DONE) || ((xreq_o.kind == RZ_XREQ_WRITE) && xreq_o.drain));
-  normal_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (normal_push_i & ~normal_ready) == '0);
-  drain_push_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_push_i |-> drain_ready[drain_bank_i]);
+
   drain_line_snapped_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       winner_valid && (send_drain_reserved[winner] || send_drain_normal[winner]) |->
       wcb_drain_i[drain_head[winner]]);
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue_assert
+    normal_room_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_queue[bank].normal_rest_push |-> normal_ready[bank]);
+    drain_room_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_queue[bank].drain_rest_push |-> drain_ready[bank]);
     normal_behind_head_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         g_queue[bank].normal_rest_valid |-> g_queue[bank].normal_head_valid_q);
