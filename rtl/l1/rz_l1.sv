@@ -100,6 +100,8 @@ module rz_l1
   logic [LineW-1:0] s1_data;
   line_t            s1_line;
   logic [SetW-1:0]  s1_set;
+  line_t            s1_next_line;
+  line_t            wcb_s1_line_q;
   logic             s1_store;
   logic             s1_atomic;
   logic             s1_atomic_done;
@@ -139,7 +141,7 @@ module rz_l1
   logic [WcbIdxW-1:0]     wcb_side_open_idx;
   logic                   wcb_side_reserved_hit;
   logic [WcbIdxW-1:0]     wcb_side_reserved_idx;
-  logic                   wcb_side_normal_hit;
+  logic                   unused_wcb_side_normal_hit;
   logic                   wcb_pick_valid;
   logic [WcbIdxW-1:0]     wcb_pick_idx;
   line_t                  wcb_pick_line;
@@ -194,7 +196,6 @@ module rz_l1
   logic                   pick_done;
   logic                   miss_hazard_set;
   logic [MissIdxW-1:0]    miss_hazard_idx;
-  line_t                  side_line;
   logic                   wcb_close;
   logic [WcbIdxW-1:0]     wcb_close_idx;
   logic                   wcb_close_reserved;
@@ -266,7 +267,8 @@ module rz_l1
       .fill_way_i       (fill_way),
       .s1_valid_o       (s1_valid),
       .s1_o             (s1),
-      .s1_data_o        (s1_data)
+      .s1_data_o        (s1_data),
+      .s1_next_line_o   (s1_next_line)
   );
 
   // Arrays
@@ -281,6 +283,7 @@ module rz_l1
       .lookup_i        (s1_lookup),
       .lookup_set_i    (s1_set),
       .lookup_tag_i    (s1_line[LineAddrW-1:SetW]),
+      .lookup_next_tag_i(s1_next_line[LineAddrW-1:SetW]),
       .lookup_hit_o    (array_hit),
       .lookup_way_o    (array_hit_way),
       .fill_set_i      (fill_set),
@@ -370,12 +373,12 @@ module rz_l1
       .wcb_side_open_idx_i    (wcb_side_open_idx),
       .wcb_side_reserved_hit_i(wcb_side_reserved_hit),
       .wcb_side_reserved_idx_i(wcb_side_reserved_idx),
-      .wcb_side_normal_hit_i  (wcb_side_normal_hit),
       .wcb_pick_valid_i       (wcb_pick_valid),
       .wcb_pick_idx_i         (wcb_pick_idx),
       .wcb_pick_line_i        (wcb_pick_line),
       .wcb_snap_i             (wcb_snap),
-      .side_line_o            (side_line),
+      .wcb_state_i            (wcb_state),
+      .wcb_line_i             (wcb_line),
       .wcb_close_o            (wcb_close),
       .wcb_close_idx_o        (wcb_close_idx),
       .wcb_close_reserved_o   (wcb_close_reserved),
@@ -390,28 +393,33 @@ module rz_l1
       .drain_bank_o           (drain_bank)
   );
 
-  // Write-combining buffer
+  // Write-combining buffer, with a copy of the stage-1 line of its own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wcb_s1_line_q <= '0;
+    else wcb_s1_line_q <= s1_next_line;
+  end
+
   rz_l1_wcb #(
       .NumBanks(NumBanks)
   ) u_wcb (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .store_i            (s1_store && (s1.mask != '0)),
-      .store_line_i       (s1_line),
+      .store_line_i       (wcb_s1_line_q),
       .store_mask_i       (s1.mask),
       .store_data_i       (s1_data),
       .free_o             (wcb_free),
-      .s1_line_i          (s1_line),
+      .s1_line_i          (wcb_s1_line_q),
       .s1_open_hit_o      (wcb_s1_open_hit),
       .s1_open_idx_o      (wcb_s1_open_idx),
       .s1_reserved_hit_o  (wcb_s1_reserved_hit),
       .s1_reserved_idx_o  (wcb_s1_reserved_idx),
-      .side_line_i        (side_line),
+      .side_line_i        (miss_pick_line),
       .side_open_hit_o    (wcb_side_open_hit),
       .side_open_idx_o    (wcb_side_open_idx),
       .side_reserved_hit_o(wcb_side_reserved_hit),
       .side_reserved_idx_o(wcb_side_reserved_idx),
-      .side_normal_hit_o  (wcb_side_normal_hit),
+      .side_normal_hit_o  (unused_wcb_side_normal_hit),
       .cfg_high_water_i   (cfg_high_water_q),
       .cfg_age_limit_i    (cfg_age_limit_q),
       .store_wait_i       (store_wait),
@@ -448,7 +456,7 @@ module rz_l1
   ) u_miss (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .s1_line_i         (s1_line),
+      .s1_next_line_i    (s1_next_line),
       .s1_joinable_o     (miss_joinable),
       .s1_joinable_idx_o (miss_joinable_idx),
       .mark_line_i       (s1_store || s1_atomic || s1_atomic_done),
@@ -499,7 +507,7 @@ module rz_l1
       .drain_request_o   (miss_drain_request),
       .drain_snapshot_i  (drain_snapshot),
       .drain_finish_i    (drain_finish),
-      .side_line_i       (side_line),
+      .side_line_i       (wcb_pick_line),
       .side_normal_hit_o (miss_side_normal_hit),
       .bank_busy_o       (miss_bank_busy),
       .entry_o           (miss_entry),
@@ -628,6 +636,8 @@ module rz_l1
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_q && (rsp_q.kind != RZ_XRSP_DRAIN_CMD) |->
       (rsp_q.kind == RZ_XRSP_WRITE_ACK) ? (32'(rsp_q.id) < WcbEntries) : (32'(rsp_q.id) < MissEntries));
+  wcb_line_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wcb_s1_line_q == s1_line);
   install_entry_filled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid && (s1.op == OP_INSTALL) |-> !miss_out[s1.miss]);

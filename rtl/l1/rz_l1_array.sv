@@ -14,6 +14,7 @@ module rz_l1_array
     input  logic              lookup_i,
     input  logic [SetW-1:0]   lookup_set_i,
     input  logic [L1TagW-1:0] lookup_tag_i,
+    input  logic [L1TagW-1:0] lookup_next_tag_i,
     output logic              lookup_hit_o,
     output logic [WayW-1:0]   lookup_way_o,
 
@@ -75,19 +76,37 @@ module rz_l1_array
 
   // A read in the cycle of a tag write to its set returns the old tag, so
   // the written tag is kept beside it and the compare takes it instead.
+  // The valid bits of the set are read with the tags, as they will be after
+  // this cycle's updates, so the compare does not wait for a 64-way mux
+  // behind the stage-1 set.
   logic              bypass_q;
   logic [WayW-1:0]   bypass_way_q;
   logic [L1TagW-1:0] bypass_tag_q;
+  logic [L1Ways-1:0] read_valid;
+  logic [L1Ways-1:0] lookup_valid_q;
+
+  always_comb begin
+    read_valid = valid_q[tag_read_set_i];
+    if (flash_i) begin
+      read_valid = '0;
+    end else begin
+      if (fill_write_i && (fill_write_set_i == tag_read_set_i)) read_valid[fill_way_o] = 1'b0;
+      if (drop_i && (drop_set_i == tag_read_set_i)) read_valid[drop_way_i] = 1'b0;
+      if (install_i && (install_set_i == tag_read_set_i)) read_valid[install_way_i] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_q     <= 1'b0;
-      bypass_way_q <= '0;
-      bypass_tag_q <= '0;
+      bypass_q       <= 1'b0;
+      bypass_way_q   <= '0;
+      bypass_tag_q   <= '0;
+      lookup_valid_q <= '0;
     end else if (tag_read_i) begin
-      bypass_q     <= fill_write_i && (fill_write_set_i == tag_read_set_i);
-      bypass_way_q <= fill_way_o;
-      bypass_tag_q <= fill_write_tag_i;
+      bypass_q       <= fill_write_i && (fill_write_set_i == tag_read_set_i);
+      bypass_way_q   <= fill_way_o;
+      bypass_tag_q   <= fill_write_tag_i;
+      lookup_valid_q <= read_valid;
     end
   end
 
@@ -104,16 +123,22 @@ module rz_l1_array
       .rdata_o(data_rdata_o)
   );
 
-  // Hit compare
+  // Hit compare, on a copy of the stage-1 tag of our own
   logic [L1Ways-1:0] hit_ways;
+  logic [L1TagW-1:0] lookup_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lookup_tag_q <= '0;
+    else lookup_tag_q <= lookup_next_tag_i;
+  end
 
   always_comb begin
     lookup_way_o = '0;
     for (int unsigned way = 0; way < L1Ways; way++) begin
       if (bypass_q && (bypass_way_q == WayW'(way))) begin
-        hit_ways[way] = valid_q[lookup_set_i][way] && (bypass_tag_q == lookup_tag_i);
+        hit_ways[way] = lookup_valid_q[way] && (bypass_tag_q == lookup_tag_q);
       end else begin
-        hit_ways[way] = valid_q[lookup_set_i][way] && (tag_rdata[way] == lookup_tag_i);
+        hit_ways[way] = lookup_valid_q[way] && (tag_rdata[way] == lookup_tag_q);
       end
       if (hit_ways[way]) lookup_way_o = WayW'(way);
     end
@@ -215,6 +240,10 @@ module rz_l1_array
   end
 
 `ifndef SYNTHESIS
+  lookup_tag_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_tag_q == lookup_tag_i);
+  lookup_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_i |-> (lookup_valid_q == valid_q[lookup_set_i]));
   hit_onehot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_i |-> $onehot0(hit_ways));
   install_is_fill_a :

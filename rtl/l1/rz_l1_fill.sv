@@ -28,12 +28,13 @@ module rz_l1_fill
   logic [PtrW-1:0] read_ptr_q;
   logic [PtrW:0]   count_q;
   logic [PtrW-1:0] next_read_ptr;
+  logic            valid_q;
 
   // The head record is kept in a register of its own, so the front end's
   // pick starts at a flop and not behind a 32-way read mux. It is loaded
   // from the record the read pointer moves to, or from the one pushed into
   // that slot.
-  assign valid_o = (count_q != '0);
+  assign valid_o = valid_q;
   assign head_o = head_q;
   assign next_read_ptr = pop_i ? read_ptr_q + 1'b1 : read_ptr_q;
 
@@ -42,6 +43,7 @@ module rz_l1_fill
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
+      valid_q     <= 1'b0;
       head_q      <= '0;
       for (int unsigned i = 0; i < Depth; i++) rec_q[i] <= '0;
     end else begin
@@ -54,6 +56,7 @@ module rz_l1_fill
       else if (pop_i) head_q <= rec_q[read_ptr_q + 1'b1];
       if (push_i && !pop_i) count_q <= count_q + 1'b1;
       else if (pop_i && !push_i) count_q <= count_q - 1'b1;
+      valid_q <= push_i || (count_q > (PtrW + 1)'(pop_i));
     end
   end
 
@@ -75,6 +78,8 @@ module rz_l1_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> (32'(count_q) < Depth) || pop_i);
   pop_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> valid_o);
+  valid_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q == (count_q != '0));
   head_record_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (head_q == rec_q[read_ptr_q]));
 `endif

@@ -53,10 +53,11 @@ module rz_l1_front
     output logic [SetW-1:0]        fill_set_o,
     input  logic [WayW-1:0]        fill_way_i,
 
-    // Stage 1
+    // Stage 1, and the line stage 1 will hold in the next cycle
     output logic                   s1_valid_o,
     output stage_t                 s1_o,
-    output logic [LineW-1:0]       s1_data_o
+    output logic [LineW-1:0]       s1_data_o,
+    output line_t                  s1_next_line_o
 );
 
   logic   s1_valid_q;
@@ -164,7 +165,14 @@ module rz_l1_front
     end
   end
 
-  assign item_line = miss_entry_i[item.miss_idx].addr[AddrW-1:OffsetW];
+  // Both candidates look their line up before the select, so the select
+  // comes last on the way to the tag read address
+  line_t head_line;
+  line_t rsp_line;
+
+  assign head_line = miss_entry_i[fill_head_i.miss_idx].addr[AddrW-1:OffsetW];
+  assign rsp_line = miss_entry_i[rsp_miss_idx_i].addr[AddrW-1:OffsetW];
+  assign item_line = fill_valid_i ? head_line : rsp_line;
   assign item_install = select_item && !item.atomic;
 
   // CU admission
@@ -203,6 +211,16 @@ module rz_l1_front
   assign fill_done_o = engine_finish;
   assign retire_o = (select_item && item.atomic) || select_done;
   assign retire_idx_o = select_done ? done_idx_i : item.miss_idx;
+
+  // The stage-1 line fans out to every tag, miss entry and WCB entry
+  // compare, so the array, the miss table and the WCB each keep a copy of
+  // it in a register of their own, loaded from this value.
+  always_comb begin
+    s1_next_line_o = s1_q.addr[AddrW-1:OffsetW];
+    if (select_replay) s1_next_line_o = LineAddrW'(current_set_q);
+    else if (select_item) s1_next_line_o = item_line;
+    else if (!select_done && cu_valid) s1_next_line_o = cu_head.addr[AddrW-1:OffsetW];
+  end
 
   // Stage-1 registers and the fill engine
   always_ff @(posedge clk_i or negedge rst_ni) begin

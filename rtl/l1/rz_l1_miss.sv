@@ -17,8 +17,9 @@ module rz_l1_miss
     input  logic                  clk_i,
     input  logic                  rst_ni,
 
-    // Lookup of the line in the tag stage
-    input  line_t                 s1_line_i,
+    // Lookup of the line in the tag stage, kept in a copy of the stage-1
+    // line register loaded from the next line
+    input  line_t                 s1_next_line_i,
     output logic                  s1_joinable_o,
     output logic [MissIdxW-1:0]   s1_joinable_idx_o,
     input  logic                  mark_line_i,
@@ -133,13 +134,20 @@ module rz_l1_miss
 
   assign slot_free_o = (32'(slots_used_q) < SyncSlots);
 
+  line_t s1_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_line_q <= '0;
+    else s1_line_q <= s1_next_line_i;
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < MissEntries; i++) begin
       free_vec[i] = (state_q[i] == MISS_FREE);
       read_vec[i] = !free_vec[i] && (entry_q[i].kind == MISS_READ);
       bank_fence_vec[i] = ((entry_q[i].kind == MISS_FENCE) && entry_q[i].bank_part) ||
           ((entry_q[i].kind == MISS_ATOMIC) && (entry_q[i].release_fence || answered_q[i]));
-      s1_line_vec[i] = read_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == s1_line_i);
+      s1_line_vec[i] = read_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == s1_line_q);
       joinable_vec[i] = s1_line_vec[i] && !no_install_q[i];
       pick_vec[i] = (state_q[i] == MISS_WAIT) && !entry_q[i].wait_drain &&
           (!entry_q[i].needs_slot || slot_held_q[i] || slot_free_o);
@@ -340,7 +348,9 @@ module rz_l1_miss
       // The fields are written into the first free entry in every cycle,
       // so the allocation, which is decided late in stage 1, does not have
       // to enable some 4,000 flops. A free entry's fields are never read.
-      if (free_vec != '0) entry_q[alloc_idx_o] <= alloc_entry_i;
+      for (int unsigned i = 0; i < MissEntries; i++) begin
+        if (free_vec[i] && (alloc_idx_o == MissIdxW'(i))) entry_q[i] <= alloc_entry_i;
+      end
 
       if (alloc_i) begin
         state_q[alloc_idx_o] <= alloc_out_i ? MISS_OUT : MISS_WAIT;

@@ -53,12 +53,12 @@ module rz_l1_sequencer
     input  logic [WcbIdxW-1:0]     wcb_side_open_idx_i,
     input  logic                   wcb_side_reserved_hit_i,
     input  logic [WcbIdxW-1:0]     wcb_side_reserved_idx_i,
-    input  logic                   wcb_side_normal_hit_i,
     input  logic                   wcb_pick_valid_i,
     input  logic [WcbIdxW-1:0]     wcb_pick_idx_i,
     input  line_t                  wcb_pick_line_i,
     input  logic [WcbEntries-1:0]  wcb_snap_i,
-    output line_t                  side_line_o,
+    input  wcb_state_e             wcb_state_i [WcbEntries],
+    input  line_t                  wcb_line_i  [WcbEntries],
     output logic                   wcb_close_o,
     output logic [WcbIdxW-1:0]     wcb_close_idx_o,
     output logic                   wcb_close_reserved_o,
@@ -164,15 +164,39 @@ module rz_l1_sequencer
   logic        side_reserved_live;
   logic        side_normal_live;
   logic        side_wcb_wait;
+  // Only the bank bits of the side line are read, to pick the queue
+  /* verilator lint_off UNUSEDSIGNAL */
   line_t       side_line;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign side_miss = !s1_enqueue && miss_pick_valid_i;
   assign side_fence_banks = side_miss && miss_pick_banks_i;
   assign side_atomic = side_miss && (miss_pick_kind_i != MISS_FENCE) && !miss_pick_banks_i;
   assign side_line = miss_pick_valid_i ? miss_pick_line_i : wcb_pick_line_i;
+
+  // The WCB looks up the miss table's picked line and the miss table the
+  // WCB's picked line, and the WCB's own picked line is looked up here, so
+  // that no lookup waits for the choice between the two picks. Only the
+  // WCB line needs the normal-lane check.
+  logic [WcbEntries-1:0] pick_reserved_vec;
+  logic [WcbEntries-1:0] pick_normal_vec;
+  logic [WcbIdxW-1:0]    pick_reserved_idx;
+  logic                  pick_reserved_live;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WcbEntries; i++) begin
+      pick_reserved_vec[i] = ((wcb_state_i[i] == WCB_QUEUED_R) || (wcb_state_i[i] == WCB_SENT_R)) &&
+          (wcb_line_i[i] == wcb_pick_line_i);
+      pick_normal_vec[i] = ((wcb_state_i[i] == WCB_QUEUED_N) || (wcb_state_i[i] == WCB_SENT_N)) &&
+          (wcb_line_i[i] == wcb_pick_line_i);
+    end
+  end
+
+  assign pick_reserved_idx = WcbIdxW'(lowest_set(32'(pick_reserved_vec)));
+  assign pick_reserved_live = (pick_reserved_vec != '0) && !(ack_i && (ack_idx_i == pick_reserved_idx));
   assign side_reserved_live = wcb_side_reserved_hit_i &&
       !(ack_i && (ack_idx_i == wcb_side_reserved_idx_i));
-  assign side_normal_live = miss_side_normal_hit_i || wcb_side_normal_hit_i;
+  assign side_normal_live = miss_side_normal_hit_i || (pick_normal_vec != '0);
 
   // Every line the WCB gives up, aged and high-water lines too, takes the
   // reserved lane unless its line has normal-lane traffic out. On the normal
@@ -180,11 +204,10 @@ module rz_l1_sequencer
   // drain that snapshots it would wait for those loads. A line whose older
   // write is still on the reserved lane waits for that acknowledgment,
   // because a later load of the line tracks only one reserved write.
-  assign side_wcb_wait = side_reserved_live && !side_normal_live;
+  assign side_wcb_wait = pick_reserved_live && !side_normal_live;
   assign side_wcb = !s1_enqueue && !miss_pick_valid_i && wcb_pick_valid_i && !side_wcb_wait;
   assign side_wcb_reserved = !side_normal_live;
 
-  assign side_line_o = side_line;
   assign pick_take_o = side_miss;
   assign pick_done_o = side_miss && (miss_pick_kind_i == MISS_FENCE) && !miss_pick_banks_i;
   assign wcb_close_drain_o = side_wcb && (wcb_snap_i[wcb_pick_idx_i] || side_wcb_reserved);
@@ -246,8 +269,8 @@ module rz_l1_sequencer
         normal_push_o[line_bank(side_line[BankW-1:0])] = 1'b1;
         normal_desc_o.write_valid = 1'b1;
         normal_desc_o.wcb_idx = wcb_pick_idx_i;
-        hazard_live_o = side_reserved_live;
-        hazard_idx_o = wcb_side_reserved_idx_i;
+        hazard_live_o = pick_reserved_live;
+        hazard_idx_o = pick_reserved_idx;
       end
     end
   end
