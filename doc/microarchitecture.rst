@@ -317,6 +317,20 @@ end one cycle after it arrives. The tag RAMs have a write address of their
 own, which only fill work drives, so the CU request reaches the tag read
 address but never a tag write or the victim choice.
 
+A fill's victim is chosen in its stage 1. Stage 0 registers the valid bits
+and the PLRU state of the fill's set, and whether the fill ahead of it, then
+in stage 1, installs into the same set. Stage 1 picks the victim from these
+registers, so it is the way that stage 0 would have picked, and writes the
+tag, clears the way's valid bit and installs the line in the same cycle. A
+tag read in that cycle returns the old tag of the set, so the array keeps
+the written tag and its way for one cycle and the compare uses it for that
+way. The valid bits of a set are read with its tags too, as they will be
+after that cycle's updates, so the stage-1 compare starts at registers. The
+stage-1 line reaches every tag, miss entry and WCB entry compare, so the
+array, the miss table and the WCB each keep a copy of it in a register of
+their own. A replay in the cycle after the install takes the victim
+straight from stage 1. The fill buffer keeps its head record in a register.
+
 A fill writes its victim way whether or not it may install, and the loads
 waiting on it re-read that way back to back before anything else enters. So a
 no-install entry still answers its own loads, and a later store can never
@@ -336,6 +350,23 @@ already counts, and is added to the counter at the end of that cycle. A
 normal-lane request for a line whose drain write is on the reserved lane
 waits for that write's acknowledgment, so a line is never in flight on both
 lanes.
+
+Stage 1 decides late whether a request allocates a miss entry, which WCB
+entry a store writes and what goes to the bank queues, so none of these
+decisions enables a wide register directly. The miss table writes the fields
+of a new entry into its first free entry in every cycle, and the allocation
+only sets the entry's state and flags. The WCB writes a store's mask and data
+one cycle after stage 1, from registers. The next store reaches stage 1 two
+cycles later at the soonest, and a line closed in this cycle is read for its
+flit two cycles later at the soonest, so nothing sees the difference. A push
+into a bank queue lands in a staging register, and in the next cycle the
+staged descriptor counts as the tail of its queue, or as its head when the
+queue is empty. The CU request buffer writes a taken request into its free
+slot before the front end knows whether stage 0 takes it, and only the count
+depends on that. When stage 1 queues nothing, the cycle goes to the miss
+table's pick or the WCB's, and the lines of both picks are looked up side by
+side, so no lookup waits for that choice. None of these changes the L1's
+behaviour at its ports.
 
 The WCB's drain pick and the miss table's pick of a waiting entry come from
 registers too. Each is worked out a cycle ahead twice, once over every
