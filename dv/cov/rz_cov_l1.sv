@@ -154,8 +154,8 @@ bind rz_l1_wcb rz_cov_l1_pick #(
 ) u_cov_l1_pick (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .pick_valid (pick_valid_q),
-    .pick_idx   (pick_idx_q),
+    .pick_valid (pick_valid),
+    .pick_idx   (pick_idx),
     .open_vec   (open_vec),
     .pick_closed(pick_closed)
 );

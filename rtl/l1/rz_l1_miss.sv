@@ -188,23 +188,33 @@ module rz_l1_miss
 
   // Pick of a waiting entry
   // The pick is registered, so it is worked out a cycle ahead, once over
-  // every waiting entry and once without the entry in the pick register,
-  // for a cycle in which that entry is taken. An entry stays waiting until
-  // it is taken, so the registered pick only has to look at the sync slots
-  // again.
-  logic                   pick_valid_q;
-  logic [MissIdxW-1:0]    pick_idx_q;
-  miss_kind_e             pick_kind_q;
-  logic                   pick_banks_q;
-  line_t                  pick_line_q;
-  logic                   pick_slot_q;
+  // every waiting entry and once without the entry in the pick, for a cycle
+  // in which that entry is taken. Whether it is taken is known late in
+  // stage 1, so both are registered and the registered take picks between
+  // them in the next cycle. An entry stays waiting until it is taken, so
+  // the pick only has to look at the sync slots again.
+  typedef struct packed {
+    logic                valid;
+    logic [MissIdxW-1:0] idx;
+    miss_kind_e          kind;
+    logic                banks;
+    line_t               line;
+    logic                slot;
+  } pick_t;
+
+  pick_t                  pick_all_q;
+  pick_t                  pick_rest_q;
+  logic                   pick_taken_q;
+  pick_t                  pick;
   logic [MissEntries-1:0] pick_rest_vec;
   logic [MissIdxW-1:0]    pick_all_idx;
   logic [MissIdxW-1:0]    pick_rest_idx;
 
+  assign pick = pick_taken_q ? pick_rest_q : pick_all_q;
+
   always_comb begin
     for (int unsigned i = 0; i < MissEntries; i++) begin
-      pick_rest_vec[i] = pick_vec[i] && !(pick_valid_q && (pick_idx_q == MissIdxW'(i)));
+      pick_rest_vec[i] = pick_vec[i] && !(pick.valid && (pick.idx == MissIdxW'(i)));
     end
   end
 
@@ -213,35 +223,32 @@ module rz_l1_miss
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_idx_q   <= '0;
-      pick_kind_q  <= MISS_READ;
-      pick_banks_q <= 1'b0;
-      pick_line_q  <= '0;
-      pick_slot_q  <= 1'b0;
-    end else if (pick_take_i) begin
-      pick_valid_q <= (pick_rest_vec != '0);
-      pick_idx_q   <= pick_rest_idx;
-      pick_kind_q  <= entry_q[pick_rest_idx].kind;
-      pick_banks_q <= bank_fence_vec[pick_rest_idx];
-      pick_line_q  <= entry_q[pick_rest_idx].addr[AddrW-1:OffsetW];
-      pick_slot_q  <= entry_q[pick_rest_idx].needs_slot && !slot_held_q[pick_rest_idx];
+      pick_all_q   <= '0;
+      pick_rest_q  <= '0;
+      pick_taken_q <= 1'b0;
     end else begin
-      pick_valid_q <= (pick_vec != '0);
-      pick_idx_q   <= pick_all_idx;
-      pick_kind_q  <= entry_q[pick_all_idx].kind;
-      pick_banks_q <= bank_fence_vec[pick_all_idx];
-      pick_line_q  <= entry_q[pick_all_idx].addr[AddrW-1:OffsetW];
-      pick_slot_q  <= entry_q[pick_all_idx].needs_slot && !slot_held_q[pick_all_idx];
+      pick_all_q.valid  <= (pick_vec != '0);
+      pick_all_q.idx    <= pick_all_idx;
+      pick_all_q.kind   <= entry_q[pick_all_idx].kind;
+      pick_all_q.banks  <= bank_fence_vec[pick_all_idx];
+      pick_all_q.line   <= entry_q[pick_all_idx].addr[AddrW-1:OffsetW];
+      pick_all_q.slot   <= entry_q[pick_all_idx].needs_slot && !slot_held_q[pick_all_idx];
+      pick_rest_q.valid <= (pick_rest_vec != '0);
+      pick_rest_q.idx   <= pick_rest_idx;
+      pick_rest_q.kind  <= entry_q[pick_rest_idx].kind;
+      pick_rest_q.banks <= bank_fence_vec[pick_rest_idx];
+      pick_rest_q.line  <= entry_q[pick_rest_idx].addr[AddrW-1:OffsetW];
+      pick_rest_q.slot  <= entry_q[pick_rest_idx].needs_slot && !slot_held_q[pick_rest_idx];
+      pick_taken_q      <= pick_take_i;
     end
   end
 
   // A pick that needs a sync slot waits while none is free
-  assign pick_valid_o = pick_valid_q && (!pick_slot_q || slot_free_o);
-  assign pick_idx_o = pick_idx_q;
-  assign pick_kind_o = pick_kind_q;
-  assign pick_banks_o = pick_banks_q;
-  assign pick_line_o = pick_line_q;
+  assign pick_valid_o = pick.valid && (!pick.slot || slot_free_o);
+  assign pick_idx_o = pick.idx;
+  assign pick_kind_o = pick.kind;
+  assign pick_banks_o = pick.banks;
+  assign pick_line_o = pick.line;
 
   // Busy banks on the normal lane
   always_comb begin
@@ -258,7 +265,7 @@ module rz_l1_miss
   logic slot_take;
   logic slot_give;
 
-  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) || (pick_take_i && pick_slot_q);
+  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) || (pick_take_i && pick.slot);
   assign slot_give = retire_i && slot_held_q[retire_idx_i];
 
   // Entries
@@ -432,7 +439,7 @@ module rz_l1_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       join_i |-> read_vec[join_idx_i] && !no_install_q[join_idx_i]);
   pick_waiting_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q |-> (state_q[pick_idx_q] == MISS_WAIT));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick.valid |-> (state_q[pick.idx] == MISS_WAIT));
   pick_take_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o);
   fill_out_a :

@@ -151,13 +151,21 @@ module rz_l1_wcb
   endfunction
 
   // The pick is registered, so it is worked out a cycle ahead, once over
-  // every open line and once without the line in the pick register. The
-  // second applies when that line is closed in this cycle, which is known
-  // late, so it only picks between the two at the end.
+  // every open line and once without the line in the pick. The second
+  // applies when that line is closed in this cycle, which is known late in
+  // stage 1, so both are registered and the registered close picks between
+  // them in the next cycle.
   logic [WcbEntries-1:0] aged_q;
-  logic                  pick_valid_q;
-  logic [WcbIdxW-1:0]    pick_idx_q;
-  line_t                 pick_line_q;
+  logic                  all_valid_q;
+  logic [WcbIdxW-1:0]    all_idx_q;
+  line_t                 all_line_q;
+  logic                  rest_valid_q;
+  logic [WcbIdxW-1:0]    rest_idx_q;
+  line_t                 rest_line_q;
+  logic                  pick_closed_q;
+  logic                  pick_valid;
+  logic [WcbIdxW-1:0]    pick_idx;
+  line_t                 pick_line;
   logic [WcbEntries-1:0] pick_mask;
   logic [WcbEntries-1:0] open_rest;
   logic [WcbIdxW:0]      open_count;
@@ -175,7 +183,7 @@ module rz_l1_wcb
   always_comb begin
     open_count = '0;
     for (int unsigned i = 0; i < WcbEntries; i++) begin
-      pick_mask[i] = pick_valid_q && (pick_idx_q == WcbIdxW'(i));
+      pick_mask[i] = pick_valid && (pick_idx == WcbIdxW'(i));
       open_count = open_count + (WcbIdxW + 1)'(open_vec[i]);
     end
     open_rest = open_vec & ~pick_mask;
@@ -191,7 +199,10 @@ module rz_l1_wcb
   assign trip_rest = (5'(rest_count) > cfg_high_water_i) || (store_wait_i && (open_rest == '1));
   assign choice_all = drain_choice(snap_open_vec, aged_q & open_vec, oldest_vec, trip_all);
   assign choice_rest = drain_choice(snap_q & open_rest, aged_q & open_rest, oldest_rest, trip_rest);
-  assign pick_closed = close_i && pick_valid_q && (close_idx_i == pick_idx_q);
+  assign pick_closed = close_i && pick_valid && (close_idx_i == pick_idx);
+  assign pick_valid = pick_closed_q ? rest_valid_q : all_valid_q;
+  assign pick_idx = pick_closed_q ? rest_idx_q : all_idx_q;
+  assign pick_line = pick_closed_q ? rest_line_q : all_line_q;
 
   // The aged flags are set a cycle ahead too: a line whose age has reached
   // the limit is past it in the next cycle. An age saturates at all ones,
@@ -200,30 +211,32 @@ module rz_l1_wcb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aged_q       <= '0;
-      pick_valid_q <= 1'b0;
-      pick_idx_q   <= '0;
-      pick_line_q  <= '0;
+      aged_q        <= '0;
+      all_valid_q   <= 1'b0;
+      all_idx_q     <= '0;
+      all_line_q    <= '0;
+      rest_valid_q  <= 1'b0;
+      rest_idx_q    <= '0;
+      rest_line_q   <= '0;
+      pick_closed_q <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < WcbEntries; i++) begin
         aged_q[i] <= open_vec[i] && age_limit_on && (age_q[i] >= cfg_age_limit_i);
       end
-      if (pick_closed) begin
-        pick_valid_q <= choice_rest[WcbIdxW];
-        pick_idx_q   <= choice_rest[WcbIdxW-1:0];
-        pick_line_q  <= line_q[choice_rest[WcbIdxW-1:0]];
-      end else begin
-        pick_valid_q <= choice_all[WcbIdxW];
-        pick_idx_q   <= choice_all[WcbIdxW-1:0];
-        pick_line_q  <= line_q[choice_all[WcbIdxW-1:0]];
-      end
+      all_valid_q   <= choice_all[WcbIdxW];
+      all_idx_q     <= choice_all[WcbIdxW-1:0];
+      all_line_q    <= line_q[choice_all[WcbIdxW-1:0]];
+      rest_valid_q  <= choice_rest[WcbIdxW];
+      rest_idx_q    <= choice_rest[WcbIdxW-1:0];
+      rest_line_q   <= line_q[choice_rest[WcbIdxW-1:0]];
+      pick_closed_q <= pick_closed;
     end
   end
 
   // A picked line that something else closed in the last cycle is no longer a pick
-  assign pick_valid_o = pick_valid_q && open_vec[pick_idx_q];
-  assign pick_idx_o = pick_idx_q;
-  assign pick_line_o = pick_line_q;
+  assign pick_valid_o = pick_valid && open_vec[pick_idx];
+  assign pick_idx_o = pick_idx;
+  assign pick_line_o = pick_line;
 
   // Store target: merge into the open entry of the line, else the first free one
   logic                  store_merge;
@@ -377,7 +390,7 @@ module rz_l1_wcb
 
   pick_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pick_valid_q && !open_vec[pick_idx_q] |-> $past(close_i) && ($past(close_idx_i) == pick_idx_q));
+      pick_valid && !open_vec[pick_idx] |-> $past(close_i) && ($past(close_idx_i) == pick_idx));
   store_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_i |-> store_merge || free_o);
   late_write_apart_a :
