@@ -435,15 +435,15 @@ of the run's OpenROAD process.
      - ``push_reserved_i[15]`` to ``g_cu[15].u_xpoint/g_reserved_payload.u_reserved/storage_q[0]``
    * - ``rz_l1``
      - ``make synth SYN_UNITS=rz_l1``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 238,807
+     - 32,161
+     - -333.4
+     - +1.1
+     - 0
+     - 0
+     - 1.7
+     - 14
+     - ``u_wcb/pick_closed_q`` to ``u_wcb/state_q``
    * - ``rz_l2_bank``
      - ``make synth SYN_UNITS=rz_l2_bank``
      - 347,058 (sized)
@@ -473,6 +473,13 @@ Yosys maps the units to these cells, each part counted once per instance:
      - 47,972
      -
      - 47,972
+   * - ``rz_l1``
+     - 913
+     - ``rz_l1_issue`` 52,763, ``rz_l1_miss`` 50,589, ``rz_l1_wcb`` 45,192,
+       ``rz_l1_array`` 39,480, ``rz_l1_front`` 19,658, ``rz_l1_respond``
+       5,469, ``rz_l1_fill`` 1,834, ``rz_l1_sequencer`` 1,272,
+       ``rz_l1_drain`` 121
+     - 217,291
    * - ``rz_xbar``
      - 722
      - ``rz_xbar_req_bank`` 8 x 140,827, ``rz_xbar_rsp_cu`` 16 x 21,766
@@ -500,13 +507,31 @@ uncertainty, and which fans out to every column across a die of 436 um. The
 column misses by 79.0 ps on the same path inside it, from a push strobe to
 the crosspoint entries it enables (see Paths between units).
 
-The L1's run was stopped for lack of time while Yosys still mapped its
-write-combining buffer (``rz_l1_wcb``, 10 minutes in), so the L1 has no
-timing figures with its registered boundaries. Its other parts were mapped
-to these cells: ``rz_l1_issue`` 52,400, ``rz_l1_miss`` 49,656,
-``rz_l1_array`` 38,907, ``rz_l1_front`` 17,106, ``rz_l1_respond`` 5,479,
-``rz_l1_fill`` 1,746, ``rz_l1_sequencer`` 317, ``rz_l1_drain`` 121, and the
-glue 815.
+The L1 meets 400 MHz on its current RTL, with every port group inside its
+budget. Its worst path after ``repair_timing`` ends at +1.1 ps, from the
+WCB's registered pick close to an entry's state. The tightest port groups
+are ``cu_req_i`` at +115.1 ps and ``cu_req_valid_i`` at +187.2 ps, both from
+the CU request through the request buffer's head select to the tag read (20
+cells), and ``rst_ni`` at +144.9 ps. Yosys maps the whole L1 in 3.4 minutes,
+and its largest run takes 0.3 GB. The write-combining buffer alone takes 47
+seconds and 0.2 GB, where it took 18 to 37 minutes and over 4 GB before. Its
+line data was written per byte at a computed entry, which Yosys took for a
+memory with a write port per byte, and every entry is now written from its
+own decoded strobes.
+
+The first run with the buffer mapped missed by 2,013.8 ps after
+``repair_design``, with 27,906 failing endpoints. The worst path ran from the
+fill buffer's read pointer through the fill's miss entry and the victim
+choice to the write enables of the tag RAMs (about 4.4 ns). The next ones ran
+from the stage-1 line through the tag, miss table and WCB compares and the
+queueing decision into the bank queues, the new miss entry and the WCB's line
+data, each about 3.2 ns. The victim is now chosen and the tag written in
+stage 1 from registered set state, the stage-1 compares start at registers
+of their own, the wide writes no longer wait for the queueing decision, the
+WCB's and the miss table's picks choose between their two candidates from a
+register in the next cycle, and the searches for the lowest matching entry
+are trees of selects instead of chains. None of this changes the L1's
+behaviour at its ports (see L1 data cache in the microarchitecture).
 
 The bank misses by 2.3 ns after ``repair_design``, on a path inside it from
 the tag stage's request register in D to the line field of the data array's
@@ -603,8 +628,8 @@ Outstanding-write table (``rz_mem_owt``)
 Open items
 ----------
 
-The L1 has not been timed with its registered boundaries. The bank misses
-by 2.3 ns inside its own logic, and its ``repair_timing`` has not finished.
+The bank misses by 2.3 ns inside its own logic, and its ``repair_timing``
+has not finished.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.
