@@ -370,9 +370,10 @@ behaviour at its ports.
 
 The WCB's drain pick and the miss table's pick of a waiting entry come from
 registers too. Each is worked out a cycle ahead twice, once over every
-candidate and once without the one in the pick register, and whether that
-one was closed or taken in this cycle chooses between them. So a line or an
-entry can still be handed on every cycle. A registered WCB pick that another
+candidate and once without the current pick, and both results are
+registered. Whether the current pick was closed or taken is registered as
+well and chooses between them in the next cycle, so that late decision only
+reaches one flop. So a line or an entry can still be handed on every cycle. A registered WCB pick that another
 request closed meanwhile is dropped for a cycle. The aged flags are set a
 cycle ahead, which keeps the age limit exact.
 
