@@ -512,8 +512,8 @@ budget. Its worst path after ``repair_timing`` ends at +1.1 ps, from the
 WCB's registered pick close to an entry's state. The tightest port groups
 are ``cu_req_i`` at +115.1 ps and ``cu_req_valid_i`` at +187.2 ps, both from
 the CU request through the request buffer's head select to the tag read (20
-cells), and ``rst_ni`` at +144.9 ps. Yosys maps the whole L1 in 3.4 minutes,
-and its largest run takes 0.3 GB. The write-combining buffer alone takes 47
+cells), and ``rst_ni`` at +144.9 ps. Yosys maps the whole L1 in 3.0 minutes,
+and its largest run takes 0.3 GB. The write-combining buffer alone takes 48
 seconds and 0.2 GB, where it took 18 to 37 minutes and over 4 GB before. Its
 line data was written per byte at a computed entry, which Yosys took for a
 memory with a write port per byte, and every entry is now written from its
