@@ -100,6 +100,8 @@ module rz_l1
   logic [LineW-1:0] s1_data;
   line_t            s1_line;
   logic [SetW-1:0]  s1_set;
+  line_t            s1_next_line;
+  line_t            wcb_s1_line_q;
   logic             s1_store;
   logic             s1_atomic;
   logic             s1_atomic_done;
@@ -116,13 +118,12 @@ module rz_l1
   // Unit interconnect
   logic                   array_hit;
   logic [WayW-1:0]        array_hit_way;
-  logic [WayW-1:0]        victim_way;
+  logic [WayW-1:0]        fill_way;
+  logic [SetW-1:0]        fill_set;
+  logic                   s1_fill;
   logic [LineW-1:0]       data_rdata;
   logic                   tag_read;
   logic [SetW-1:0]        tag_read_set;
-  logic                   tag_write;
-  logic [SetW-1:0]        tag_write_set;
-  logic [L1TagW-1:0]      tag_wdata;
   logic                   data_req;
   logic                   data_write;
   logic [SetW-1:0]        data_set;
@@ -140,7 +141,7 @@ module rz_l1
   logic [WcbIdxW-1:0]     wcb_side_open_idx;
   logic                   wcb_side_reserved_hit;
   logic [WcbIdxW-1:0]     wcb_side_reserved_idx;
-  logic                   wcb_side_normal_hit;
+  logic                   unused_wcb_side_normal_hit;
   logic                   wcb_pick_valid;
   logic [WcbIdxW-1:0]     wcb_pick_idx;
   line_t                  wcb_pick_line;
@@ -195,7 +196,6 @@ module rz_l1
   logic                   pick_done;
   logic                   miss_hazard_set;
   logic [MissIdxW-1:0]    miss_hazard_idx;
-  line_t                  side_line;
   logic                   wcb_close;
   logic [WcbIdxW-1:0]     wcb_close_idx;
   logic                   wcb_close_reserved;
@@ -261,55 +261,53 @@ module rz_l1
       .done_idx_i       (miss_done_idx),
       .retire_o         (retire),
       .retire_idx_o     (retire_idx),
-      .victim_way_i     (victim_way),
       .tag_read_o       (tag_read),
       .tag_read_set_o   (tag_read_set),
-      .tag_write_o      (tag_write),
-      .tag_write_set_o  (tag_write_set),
-      .tag_wdata_o      (tag_wdata),
+      .fill_set_o       (fill_set),
+      .fill_way_i       (fill_way),
       .s1_valid_o       (s1_valid),
       .s1_o             (s1),
-      .s1_data_o        (s1_data)
+      .s1_data_o        (s1_data),
+      .s1_next_line_o   (s1_next_line)
   );
 
   // Arrays
   assign s1_load_hit = s1_valid && (s1.op == OP_LOAD) && array_hit;
+  assign s1_fill = s1_valid && (s1.op == OP_INSTALL);
 
   rz_l1_array u_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tag_read_i     (tag_read),
-      .tag_read_set_i (tag_read_set),
-      .tag_write_i    (tag_write),
-      .tag_write_set_i(tag_write_set),
-      .tag_way_i      (victim_way),
-      .tag_wdata_i    (tag_wdata),
-      .lookup_i       (s1_lookup),
-      .lookup_set_i   (s1_set),
-      .lookup_tag_i   (s1_line[LineAddrW-1:SetW]),
-      .lookup_hit_o   (array_hit),
-      .lookup_way_o   (array_hit_way),
-      .hold_i         (s1_valid && (s1.op == OP_INSTALL)),
-      .hold_set_i     (s1_set),
-      .hold_way_i     (s1.way),
-      .victim_way_o   (victim_way),
-      .data_req_i     (data_req),
-      .data_write_i   (data_write),
-      .data_set_i     (data_set),
-      .data_way_i     (data_way),
-      .data_wdata_i   (data_wdata),
-      .data_rdata_o   (data_rdata),
-      .evict_i        (tag_write),
-      .drop_i         ((s1_atomic || s1_atomic_done) && array_hit),
-      .drop_set_i     (s1_set),
-      .drop_way_i     (array_hit_way),
-      .install_i      (install),
-      .install_set_i  (s1_set),
-      .install_way_i  (s1.way),
-      .touch_i        (s1_load_hit || install),
-      .touch_set_i    (s1_set),
-      .touch_way_i    (s1_load_hit ? array_hit_way : s1.way),
-      .flash_i        (flash_now)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tag_read_i      (tag_read),
+      .tag_read_set_i  (tag_read_set),
+      .lookup_i        (s1_lookup),
+      .lookup_set_i    (s1_set),
+      .lookup_tag_i    (s1_line[LineAddrW-1:SetW]),
+      .lookup_next_tag_i(s1_next_line[LineAddrW-1:SetW]),
+      .lookup_hit_o    (array_hit),
+      .lookup_way_o    (array_hit_way),
+      .fill_set_i      (fill_set),
+      .fill_i          (s1_fill),
+      .fill_write_i    (s1_fill && !s1.err),
+      .fill_write_set_i(s1_set),
+      .fill_write_tag_i(s1_line[LineAddrW-1:SetW]),
+      .fill_way_o      (fill_way),
+      .data_req_i      (data_req),
+      .data_write_i    (data_write),
+      .data_set_i      (data_set),
+      .data_way_i      (data_way),
+      .data_wdata_i    (data_wdata),
+      .data_rdata_o    (data_rdata),
+      .drop_i          ((s1_atomic || s1_atomic_done) && array_hit),
+      .drop_set_i      (s1_set),
+      .drop_way_i      (array_hit_way),
+      .install_i       (install),
+      .install_set_i   (s1_set),
+      .install_way_i   (fill_way),
+      .touch_i         (s1_load_hit || install),
+      .touch_set_i     (s1_set),
+      .touch_way_i     (s1_load_hit ? array_hit_way : fill_way),
+      .flash_i         (flash_now)
   );
 
   // Response path
@@ -325,6 +323,7 @@ module rz_l1
       .array_hit_i    (array_hit),
       .array_hit_way_i(array_hit_way),
       .no_install_i   (miss_no_install[s1.miss]),
+      .fill_way_i     (fill_way),
       .data_req_o     (data_req),
       .data_write_o   (data_write),
       .data_set_o     (data_set),
@@ -374,12 +373,12 @@ module rz_l1
       .wcb_side_open_idx_i    (wcb_side_open_idx),
       .wcb_side_reserved_hit_i(wcb_side_reserved_hit),
       .wcb_side_reserved_idx_i(wcb_side_reserved_idx),
-      .wcb_side_normal_hit_i  (wcb_side_normal_hit),
       .wcb_pick_valid_i       (wcb_pick_valid),
       .wcb_pick_idx_i         (wcb_pick_idx),
       .wcb_pick_line_i        (wcb_pick_line),
       .wcb_snap_i             (wcb_snap),
-      .side_line_o            (side_line),
+      .wcb_state_i            (wcb_state),
+      .wcb_line_i             (wcb_line),
       .wcb_close_o            (wcb_close),
       .wcb_close_idx_o        (wcb_close_idx),
       .wcb_close_reserved_o   (wcb_close_reserved),
@@ -394,28 +393,33 @@ module rz_l1
       .drain_bank_o           (drain_bank)
   );
 
-  // Write-combining buffer
+  // Write-combining buffer, with a copy of the stage-1 line of its own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wcb_s1_line_q <= '0;
+    else wcb_s1_line_q <= s1_next_line;
+  end
+
   rz_l1_wcb #(
       .NumBanks(NumBanks)
   ) u_wcb (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .store_i            (s1_store && (s1.mask != '0)),
-      .store_line_i       (s1_line),
+      .store_line_i       (wcb_s1_line_q),
       .store_mask_i       (s1.mask),
       .store_data_i       (s1_data),
       .free_o             (wcb_free),
-      .s1_line_i          (s1_line),
+      .s1_line_i          (wcb_s1_line_q),
       .s1_open_hit_o      (wcb_s1_open_hit),
       .s1_open_idx_o      (wcb_s1_open_idx),
       .s1_reserved_hit_o  (wcb_s1_reserved_hit),
       .s1_reserved_idx_o  (wcb_s1_reserved_idx),
-      .side_line_i        (side_line),
+      .side_line_i        (miss_pick_line),
       .side_open_hit_o    (wcb_side_open_hit),
       .side_open_idx_o    (wcb_side_open_idx),
       .side_reserved_hit_o(wcb_side_reserved_hit),
       .side_reserved_idx_o(wcb_side_reserved_idx),
-      .side_normal_hit_o  (wcb_side_normal_hit),
+      .side_normal_hit_o  (unused_wcb_side_normal_hit),
       .cfg_high_water_i   (cfg_high_water_q),
       .cfg_age_limit_i    (cfg_age_limit_q),
       .store_wait_i       (store_wait),
@@ -452,7 +456,7 @@ module rz_l1
   ) u_miss (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .s1_line_i         (s1_line),
+      .s1_next_line_i    (s1_next_line),
       .s1_joinable_o     (miss_joinable),
       .s1_joinable_idx_o (miss_joinable_idx),
       .mark_line_i       (s1_store || s1_atomic || s1_atomic_done),
@@ -503,7 +507,7 @@ module rz_l1
       .drain_request_o   (miss_drain_request),
       .drain_snapshot_i  (drain_snapshot),
       .drain_finish_i    (drain_finish),
-      .side_line_i       (side_line),
+      .side_line_i       (wcb_pick_line),
       .side_normal_hit_o (miss_side_normal_hit),
       .bank_busy_o       (miss_bank_busy),
       .entry_o           (miss_entry),
@@ -632,6 +636,8 @@ module rz_l1
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_q && (rsp_q.kind != RZ_XRSP_DRAIN_CMD) |->
       (rsp_q.kind == RZ_XRSP_WRITE_ACK) ? (32'(rsp_q.id) < WcbEntries) : (32'(rsp_q.id) < MissEntries));
+  wcb_line_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wcb_s1_line_q == s1_line);
   install_entry_filled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid && (s1.op == OP_INSTALL) |-> !miss_out[s1.miss]);

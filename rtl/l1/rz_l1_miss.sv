@@ -17,8 +17,9 @@ module rz_l1_miss
     input  logic                  clk_i,
     input  logic                  rst_ni,
 
-    // Lookup of the line in the tag stage
-    input  line_t                 s1_line_i,
+    // Lookup of the line in the tag stage, kept in a copy of the stage-1
+    // line register loaded from the next line
+    input  line_t                 s1_next_line_i,
     output logic                  s1_joinable_o,
     output logic [MissIdxW-1:0]   s1_joinable_idx_o,
     input  logic                  mark_line_i,
@@ -133,13 +134,20 @@ module rz_l1_miss
 
   assign slot_free_o = (32'(slots_used_q) < SyncSlots);
 
+  line_t s1_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_line_q <= '0;
+    else s1_line_q <= s1_next_line_i;
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < MissEntries; i++) begin
       free_vec[i] = (state_q[i] == MISS_FREE);
       read_vec[i] = !free_vec[i] && (entry_q[i].kind == MISS_READ);
       bank_fence_vec[i] = ((entry_q[i].kind == MISS_FENCE) && entry_q[i].bank_part) ||
           ((entry_q[i].kind == MISS_ATOMIC) && (entry_q[i].release_fence || answered_q[i]));
-      s1_line_vec[i] = read_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == s1_line_i);
+      s1_line_vec[i] = read_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == s1_line_q);
       joinable_vec[i] = s1_line_vec[i] && !no_install_q[i];
       pick_vec[i] = (state_q[i] == MISS_WAIT) && !entry_q[i].wait_drain &&
           (!entry_q[i].needs_slot || slot_held_q[i] || slot_free_o);
@@ -151,12 +159,7 @@ module rz_l1_miss
   end
 
   function automatic logic [MissIdxW-1:0] first_index(logic [MissEntries-1:0] vec);
-    logic [MissIdxW-1:0] index;
-    index = '0;
-    for (int position = MissEntries - 1; position >= 0; position--) begin
-      if (vec[position]) index = MissIdxW'(position);
-    end
-    return index;
+    return MissIdxW'(lowest_set(32'(vec)));
   endfunction
 
   // Free entries, counted in a register because the CU admission check in
@@ -185,23 +188,33 @@ module rz_l1_miss
 
   // Pick of a waiting entry
   // The pick is registered, so it is worked out a cycle ahead, once over
-  // every waiting entry and once without the entry in the pick register,
-  // for a cycle in which that entry is taken. An entry stays waiting until
-  // it is taken, so the registered pick only has to look at the sync slots
-  // again.
-  logic                   pick_valid_q;
-  logic [MissIdxW-1:0]    pick_idx_q;
-  miss_kind_e             pick_kind_q;
-  logic                   pick_banks_q;
-  line_t                  pick_line_q;
-  logic                   pick_slot_q;
+  // every waiting entry and once without the entry in the pick, for a cycle
+  // in which that entry is taken. Whether it is taken is known late in
+  // stage 1, so both are registered and the registered take picks between
+  // them in the next cycle. An entry stays waiting until it is taken, so
+  // the pick only has to look at the sync slots again.
+  typedef struct packed {
+    logic                valid;
+    logic [MissIdxW-1:0] idx;
+    miss_kind_e          kind;
+    logic                banks;
+    line_t               line;
+    logic                slot;
+  } pick_t;
+
+  pick_t                  pick_all_q;
+  pick_t                  pick_rest_q;
+  logic                   pick_taken_q;
+  pick_t                  pick;
   logic [MissEntries-1:0] pick_rest_vec;
   logic [MissIdxW-1:0]    pick_all_idx;
   logic [MissIdxW-1:0]    pick_rest_idx;
 
+  assign pick = pick_taken_q ? pick_rest_q : pick_all_q;
+
   always_comb begin
     for (int unsigned i = 0; i < MissEntries; i++) begin
-      pick_rest_vec[i] = pick_vec[i] && !(pick_valid_q && (pick_idx_q == MissIdxW'(i)));
+      pick_rest_vec[i] = pick_vec[i] && !(pick.valid && (pick.idx == MissIdxW'(i)));
     end
   end
 
@@ -210,35 +223,32 @@ module rz_l1_miss
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_idx_q   <= '0;
-      pick_kind_q  <= MISS_READ;
-      pick_banks_q <= 1'b0;
-      pick_line_q  <= '0;
-      pick_slot_q  <= 1'b0;
-    end else if (pick_take_i) begin
-      pick_valid_q <= (pick_rest_vec != '0);
-      pick_idx_q   <= pick_rest_idx;
-      pick_kind_q  <= entry_q[pick_rest_idx].kind;
-      pick_banks_q <= bank_fence_vec[pick_rest_idx];
-      pick_line_q  <= entry_q[pick_rest_idx].addr[AddrW-1:OffsetW];
-      pick_slot_q  <= entry_q[pick_rest_idx].needs_slot && !slot_held_q[pick_rest_idx];
+      pick_all_q   <= '0;
+      pick_rest_q  <= '0;
+      pick_taken_q <= 1'b0;
     end else begin
-      pick_valid_q <= (pick_vec != '0);
-      pick_idx_q   <= pick_all_idx;
-      pick_kind_q  <= entry_q[pick_all_idx].kind;
-      pick_banks_q <= bank_fence_vec[pick_all_idx];
-      pick_line_q  <= entry_q[pick_all_idx].addr[AddrW-1:OffsetW];
-      pick_slot_q  <= entry_q[pick_all_idx].needs_slot && !slot_held_q[pick_all_idx];
+      pick_all_q.valid  <= (pick_vec != '0);
+      pick_all_q.idx    <= pick_all_idx;
+      pick_all_q.kind   <= entry_q[pick_all_idx].kind;
+      pick_all_q.banks  <= bank_fence_vec[pick_all_idx];
+      pick_all_q.line   <= entry_q[pick_all_idx].addr[AddrW-1:OffsetW];
+      pick_all_q.slot   <= entry_q[pick_all_idx].needs_slot && !slot_held_q[pick_all_idx];
+      pick_rest_q.valid <= (pick_rest_vec != '0);
+      pick_rest_q.idx   <= pick_rest_idx;
+      pick_rest_q.kind  <= entry_q[pick_rest_idx].kind;
+      pick_rest_q.banks <= bank_fence_vec[pick_rest_idx];
+      pick_rest_q.line  <= entry_q[pick_rest_idx].addr[AddrW-1:OffsetW];
+      pick_rest_q.slot  <= entry_q[pick_rest_idx].needs_slot && !slot_held_q[pick_rest_idx];
+      pick_taken_q      <= pick_take_i;
     end
   end
 
   // A pick that needs a sync slot waits while none is free
-  assign pick_valid_o = pick_valid_q && (!pick_slot_q || slot_free_o);
-  assign pick_idx_o = pick_idx_q;
-  assign pick_kind_o = pick_kind_q;
-  assign pick_banks_o = pick_banks_q;
-  assign pick_line_o = pick_line_q;
+  assign pick_valid_o = pick.valid && (!pick.slot || slot_free_o);
+  assign pick_idx_o = pick.idx;
+  assign pick_kind_o = pick.kind;
+  assign pick_banks_o = pick.banks;
+  assign pick_line_o = pick.line;
 
   // Busy banks on the normal lane
   always_comb begin
@@ -255,7 +265,7 @@ module rz_l1_miss
   logic slot_take;
   logic slot_give;
 
-  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) || (pick_take_i && pick_slot_q);
+  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) || (pick_take_i && pick.slot);
   assign slot_give = retire_i && slot_held_q[retire_idx_i];
 
   // Entries
@@ -342,9 +352,15 @@ module rz_l1_miss
 
       if (fill_done_i) state_q[fill_done_idx_i] <= MISS_FREE;
 
+      // The fields are written into the first free entry in every cycle,
+      // so the allocation, which is decided late in stage 1, does not have
+      // to enable some 4,000 flops. A free entry's fields are never read.
+      for (int unsigned i = 0; i < MissEntries; i++) begin
+        if (free_vec[i] && (alloc_idx_o == MissIdxW'(i))) entry_q[i] <= alloc_entry_i;
+      end
+
       if (alloc_i) begin
         state_q[alloc_idx_o] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
-        entry_q[alloc_idx_o] <= alloc_entry_i;
         no_install_q[alloc_idx_o] <= alloc_no_install_i;
         covered_q[alloc_idx_o] <= 1'b0;
         slot_held_q[alloc_idx_o] <= alloc_out_i && alloc_entry_i.needs_slot;
@@ -364,15 +380,14 @@ module rz_l1_miss
   logic [WaiterIdxW-1:0]    waiter_replay_idx;
 
   always_comb begin
-    waiter_alloc_idx = '0;
-    waiter_replay_idx = '0;
-    for (int i = WaiterEntries - 1; i >= 0; i--) begin
+    for (int unsigned i = 0; i < WaiterEntries; i++) begin
       waiter_free_vec[i] = !waiter_valid_q[i];
       waiter_match_vec[i] = waiter_valid_q[i] && (waiter_entry_q[i] == replay_idx_i);
-      if (waiter_free_vec[i]) waiter_alloc_idx = WaiterIdxW'(i);
-      if (waiter_match_vec[i]) waiter_replay_idx = WaiterIdxW'(i);
     end
   end
+
+  assign waiter_alloc_idx = WaiterIdxW'(lowest_set(32'(waiter_free_vec)));
+  assign waiter_replay_idx = WaiterIdxW'(lowest_set(32'(waiter_match_vec)));
 
   assign waiter_free_o = (waiter_free_vec != '0);
   assign replay_found_o = (waiter_match_vec != '0);
@@ -424,7 +439,7 @@ module rz_l1_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       join_i |-> read_vec[join_idx_i] && !no_install_q[join_idx_i]);
   pick_waiting_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q |-> (state_q[pick_idx_q] == MISS_WAIT));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick.valid |-> (state_q[pick.idx] == MISS_WAIT));
   pick_take_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o);
   fill_out_a :

@@ -79,7 +79,6 @@ module rz_l1_wcb
   wcb_state_e           state_q       [WcbEntries];
   line_t                line_q        [WcbEntries];
   logic [LineBytes-1:0] mask_q        [WcbEntries];
-  logic [LineW-1:0]     data_q        [WcbEntries];
   logic [AgeW-1:0]      age_q         [WcbEntries];
   logic [WcbEntries-1:0] snap_q;
   logic [WcbEntries-1:0] drain_line_q;
@@ -123,12 +122,7 @@ module rz_l1_wcb
   end
 
   function automatic logic [WcbIdxW-1:0] first_index(logic [WcbEntries-1:0] vec);
-    logic [WcbIdxW-1:0] index;
-    index = '0;
-    for (int position = WcbEntries - 1; position >= 0; position--) begin
-      if (vec[position]) index = WcbIdxW'(position);
-    end
-    return index;
+    return WcbIdxW'(lowest_set(32'(vec)));
   endfunction
 
   assign free_o = (free_vec != '0);
@@ -157,13 +151,21 @@ module rz_l1_wcb
   endfunction
 
   // The pick is registered, so it is worked out a cycle ahead, once over
-  // every open line and once without the line in the pick register. The
-  // second applies when that line is closed in this cycle, which is known
-  // late, so it only picks between the two at the end.
+  // every open line and once without the line in the pick. The second
+  // applies when that line is closed in this cycle, which is known late in
+  // stage 1, so both are registered and the registered close picks between
+  // them in the next cycle.
   logic [WcbEntries-1:0] aged_q;
-  logic                  pick_valid_q;
-  logic [WcbIdxW-1:0]    pick_idx_q;
-  line_t                 pick_line_q;
+  logic                  all_valid_q;
+  logic [WcbIdxW-1:0]    all_idx_q;
+  line_t                 all_line_q;
+  logic                  rest_valid_q;
+  logic [WcbIdxW-1:0]    rest_idx_q;
+  line_t                 rest_line_q;
+  logic                  pick_closed_q;
+  logic                  pick_valid;
+  logic [WcbIdxW-1:0]    pick_idx;
+  line_t                 pick_line;
   logic [WcbEntries-1:0] pick_mask;
   logic [WcbEntries-1:0] open_rest;
   logic [WcbIdxW:0]      open_count;
@@ -181,7 +183,7 @@ module rz_l1_wcb
   always_comb begin
     open_count = '0;
     for (int unsigned i = 0; i < WcbEntries; i++) begin
-      pick_mask[i] = pick_valid_q && (pick_idx_q == WcbIdxW'(i));
+      pick_mask[i] = pick_valid && (pick_idx == WcbIdxW'(i));
       open_count = open_count + (WcbIdxW + 1)'(open_vec[i]);
     end
     open_rest = open_vec & ~pick_mask;
@@ -197,7 +199,10 @@ module rz_l1_wcb
   assign trip_rest = (5'(rest_count) > cfg_high_water_i) || (store_wait_i && (open_rest == '1));
   assign choice_all = drain_choice(snap_open_vec, aged_q & open_vec, oldest_vec, trip_all);
   assign choice_rest = drain_choice(snap_q & open_rest, aged_q & open_rest, oldest_rest, trip_rest);
-  assign pick_closed = close_i && pick_valid_q && (close_idx_i == pick_idx_q);
+  assign pick_closed = close_i && pick_valid && (close_idx_i == pick_idx);
+  assign pick_valid = pick_closed_q ? rest_valid_q : all_valid_q;
+  assign pick_idx = pick_closed_q ? rest_idx_q : all_idx_q;
+  assign pick_line = pick_closed_q ? rest_line_q : all_line_q;
 
   // The aged flags are set a cycle ahead too: a line whose age has reached
   // the limit is past it in the next cycle. An age saturates at all ones,
@@ -206,100 +211,141 @@ module rz_l1_wcb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aged_q       <= '0;
-      pick_valid_q <= 1'b0;
-      pick_idx_q   <= '0;
-      pick_line_q  <= '0;
+      aged_q        <= '0;
+      all_valid_q   <= 1'b0;
+      all_idx_q     <= '0;
+      all_line_q    <= '0;
+      rest_valid_q  <= 1'b0;
+      rest_idx_q    <= '0;
+      rest_line_q   <= '0;
+      pick_closed_q <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < WcbEntries; i++) begin
         aged_q[i] <= open_vec[i] && age_limit_on && (age_q[i] >= cfg_age_limit_i);
       end
-      if (pick_closed) begin
-        pick_valid_q <= choice_rest[WcbIdxW];
-        pick_idx_q   <= choice_rest[WcbIdxW-1:0];
-        pick_line_q  <= line_q[choice_rest[WcbIdxW-1:0]];
-      end else begin
-        pick_valid_q <= choice_all[WcbIdxW];
-        pick_idx_q   <= choice_all[WcbIdxW-1:0];
-        pick_line_q  <= line_q[choice_all[WcbIdxW-1:0]];
-      end
+      all_valid_q   <= choice_all[WcbIdxW];
+      all_idx_q     <= choice_all[WcbIdxW-1:0];
+      all_line_q    <= line_q[choice_all[WcbIdxW-1:0]];
+      rest_valid_q  <= choice_rest[WcbIdxW];
+      rest_idx_q    <= choice_rest[WcbIdxW-1:0];
+      rest_line_q   <= line_q[choice_rest[WcbIdxW-1:0]];
+      pick_closed_q <= pick_closed;
     end
   end
 
   // A picked line that something else closed in the last cycle is no longer a pick
-  assign pick_valid_o = pick_valid_q && open_vec[pick_idx_q];
-  assign pick_idx_o = pick_idx_q;
-  assign pick_line_o = pick_line_q;
+  assign pick_valid_o = pick_valid && open_vec[pick_idx];
+  assign pick_idx_o = pick_idx;
+  assign pick_line_o = pick_line;
 
   // Store target: merge into the open entry of the line, else the first free one
-  logic                 store_merge;
-  logic [WcbIdxW-1:0]   store_idx;
+  logic                  store_merge;
+  logic [WcbEntries-1:0] first_free;
+  logic [WcbEntries-1:0] store_sel;
+  logic [WcbEntries-1:0] alloc_sel;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WcbEntries; i++) first_free[i] = (first_index(free_vec) == WcbIdxW'(i)) && free_vec[i];
+  end
 
   assign store_merge = (store_open_vec != '0);
-  assign store_idx = store_merge ? first_index(store_open_vec) : first_index(free_vec);
+  assign store_sel = store_i ? (store_merge ? store_open_vec : first_free) : '0;
+  assign alloc_sel = (store_i && !store_merge) ? first_free : '0;
 
-  // Entry state
+  // The mask and the data of a store are written one cycle late, from
+  // registers, because the entry is known only late in stage 1 and enables
+  // over 8,000 flops. Nothing reads them earlier. The next store comes two
+  // cycles later at the soonest, and a line closed now is read for its flit
+  // two cycles later at the soonest, after the bank pick.
+  logic [WcbEntries-1:0] write_sel_q;
+  logic [WcbEntries-1:0] write_fresh_q;
+  logic [LineBytes-1:0]  write_mask_q;
+  logic [LineW-1:0]      write_data_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned i = 0; i < WcbEntries; i++) begin
+      write_sel_q   <= '0;
+      write_fresh_q <= '0;
+    end else begin
+      write_sel_q   <= store_sel;
+      write_fresh_q <= alloc_sel;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_i) begin
+      write_mask_q <= store_mask_i;
+      write_data_q <= store_data_i;
+    end
+  end
+
+  // Entry state
+  // Every entry is written from its own decoded strobes, not at a computed
+  // index, because Yosys's memory passes stall on an array with a write
+  // port per byte.
+  for (genvar i = 0; i < WcbEntries; i++) begin : g_entry
+    logic             close_here;
+    logic             send_here;
+    logic             ack_here;
+    logic [LineW-1:0] data_q;
+
+    assign close_here = close_i && (close_idx_i == WcbIdxW'(i));
+    assign send_here = send_i && (send_idx_i == WcbIdxW'(i));
+    assign ack_here = ack_i && (ack_idx_i == WcbIdxW'(i));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         state_q[i]      <= WCB_FREE;
         line_q[i]       <= '0;
         mask_q[i]       <= '0;
         age_q[i]        <= '0;
         hazard_idx_q[i] <= '0;
         older_q[i]      <= '0;
-      end
-      snap_q       <= '0;
-      drain_line_q <= '0;
-      hazard_q     <= '0;
-    end else begin
-      for (int unsigned i = 0; i < WcbEntries; i++) begin
+        snap_q[i]       <= 1'b0;
+        drain_line_q[i] <= 1'b0;
+        hazard_q[i]     <= 1'b0;
+      end else begin
         if (open_vec[i] && (age_q[i] != '1)) age_q[i] <= age_q[i] + 1'b1;
         if (ack_i && hazard_q[i] && (hazard_idx_q[i] == ack_idx_i)) hazard_q[i] <= 1'b0;
-      end
+        if (snapshot_i) snap_q[i] <= !free_vec[i];
 
-      if (snapshot_i) snap_q <= ~free_vec;
+        older_q[i] <= older_q[i] & ~alloc_sel;
+        if (alloc_sel[i]) begin
+          state_q[i]  <= WCB_OPEN;
+          line_q[i]   <= store_line_i;
+          age_q[i]    <= '0;
+          hazard_q[i] <= 1'b0;
+          older_q[i]  <= open_vec & ~alloc_sel;
+        end
 
-      if (store_i) begin
-        if (store_merge) begin
-          mask_q[store_idx] <= mask_q[store_idx] | store_mask_i;
-        end else begin
-          state_q[store_idx] <= WCB_OPEN;
-          line_q[store_idx]  <= store_line_i;
-          mask_q[store_idx]  <= store_mask_i;
-          age_q[store_idx]   <= '0;
-          hazard_q[store_idx] <= 1'b0;
-          older_q[store_idx] <= open_vec;
-          for (int unsigned i = 0; i < WcbEntries; i++) older_q[i][store_idx] <= 1'b0;
+        if (write_sel_q[i]) mask_q[i] <= (write_fresh_q[i] ? '0 : mask_q[i]) | write_mask_q;
+
+        if (close_here) begin
+          state_q[i]      <= close_reserved_i ? WCB_QUEUED_R : WCB_QUEUED_N;
+          hazard_q[i]     <= close_hazard_i;
+          drain_line_q[i] <= close_drain_i;
+          hazard_idx_q[i] <= close_hazard_idx_i;
+        end
+
+        if (send_here) state_q[i] <= send_reserved_i ? WCB_SENT_R : WCB_SENT_N;
+
+        if (ack_here) begin
+          state_q[i]  <= WCB_FREE;
+          snap_q[i]   <= 1'b0;
+          hazard_q[i] <= 1'b0;
         end
       end
-
-      if (close_i) begin
-        state_q[close_idx_i] <= close_reserved_i ? WCB_QUEUED_R : WCB_QUEUED_N;
-        hazard_q[close_idx_i] <= close_hazard_i;
-        drain_line_q[close_idx_i] <= close_drain_i;
-        hazard_idx_q[close_idx_i] <= close_hazard_idx_i;
-      end
-
-      if (send_i) begin
-        state_q[send_idx_i] <= send_reserved_i ? WCB_SENT_R : WCB_SENT_N;
-      end
-
-      if (ack_i) begin
-        state_q[ack_idx_i] <= WCB_FREE;
-        snap_q[ack_idx_i]  <= 1'b0;
-        hazard_q[ack_idx_i] <= 1'b0;
-      end
     end
-  end
 
-  // Line data has no reset, because only allocated entries are read.
-  always_ff @(posedge clk_i) begin
-    if (store_i) begin
+    // Line data has no reset, because only allocated entries are read. It
+    // is kept out of an array, which Yosys would take for a memory.
+    always_ff @(posedge clk_i) begin
       for (int unsigned byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
-        if (store_mask_i[byte_idx]) data_q[store_idx][8*byte_idx+:8] <= store_data_i[8*byte_idx+:8];
+        if (write_sel_q[i] && write_mask_q[byte_idx]) data_q[8*byte_idx+:8] <= write_data_q[8*byte_idx+:8];
       end
     end
+
+    assign data_o[i] = data_q;
   end
 
   // Normal-lane writes that are not drain lines
@@ -321,7 +367,6 @@ module rz_l1_wcb
     assign state_o[i] = state_q[i];
     assign line_o[i] = line_q[i];
     assign mask_o[i] = mask_q[i];
-    assign data_o[i] = data_q[i];
   end
 
 `ifndef SYNTHESIS
@@ -345,9 +390,13 @@ module rz_l1_wcb
 
   pick_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pick_valid_q && !open_vec[pick_idx_q] |-> $past(close_i) && ($past(close_idx_i) == pick_idx_q));
+      pick_valid && !open_vec[pick_idx] |-> $past(close_i) && ($past(close_idx_i) == pick_idx));
   store_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_i |-> store_merge || free_o);
+  late_write_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_sel_q != '0) |-> !store_i);
+  store_one_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(store_open_vec));
   reserved_is_drain_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_i && close_reserved_i |-> close_drain_i);
   close_open_a :
