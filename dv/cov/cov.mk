@@ -4,7 +4,6 @@ COV_DIR := $(BUILD)/cov
 COV_SV := $(sort $(wildcard $(CURDIR)/dv/cov/*.sv))
 COV_CPP := $(CURDIR)/dv/cov/rz_cov_file.cpp
 COV_EXCLUSIONS := $(CURDIR)/dv/cov/exclusions.txt
-COV_TARGETS ?= test-top test-l1 test-l2 test-det test-mem test-xbar test-ctrl
 
 # The 16x8 top level is left out, because its build alone takes about 5 GB
 # and six minutes. The detector unit build runs at 16 CUs and 8 banks
@@ -15,46 +14,53 @@ COV_TARGETS ?= test-top test-l1 test-l2 test-det test-mem test-xbar test-ctrl
 COV_CONFIGS ?= 4x2 2x1
 COV_XBAR_BUILDS ?= 2x1x1 4x2x4
 
-# The tests run again on binaries of their own under build/cov, built with
-# COVERAGE set in a sub-make. Each run writes its own file into runs/.
-COV_MAKE := $(MAKE) --no-print-directory COVERAGE=1 TB_CONFIGS="$(COV_CONFIGS)" \
-  L1_BUILD=$(COV_DIR)/l1 L2_BUILD=$(COV_DIR)/l2 DET_DIR=$(COV_DIR)/det XBAR_DIR=$(COV_DIR)/xbar \
-  XBAR_BUILDS="$(COV_XBAR_BUILDS)" \
-  MEM_BUILD=$(COV_DIR)/mem CTRL_BUILD=$(COV_DIR)/ctrl TB_BUILD=$(COV_DIR)/tb
+# Every other simulation binary is built with coverage, so the tests of make
+# test measure it as they run. Each run writes its file next to its result,
+# and the report merges the files of exactly these runs.
+COV_BINARIES := $(L1_BINARIES) $(L2_BINARIES) $(DET_BINARIES) $(MEM_BINARIES) $(CTRL_BINARIES) \
+  $(foreach b,$(COV_XBAR_BUILDS),$(XBAR_DIR)/$(b)/Vrz_xbar_tb) \
+  $(foreach c,$(COV_CONFIGS),$(TB_BUILD)/$(c)/Vrz_tb_top)
+COV_RESULTS := $(L1_RESULTS) $(L2_RESULTS) $(DET_RESULTS) $(MEM_RESULTS) $(CTRL_RESULTS) \
+  $(foreach b,$(COV_XBAR_BUILDS),$(call xbar_results,$(b))) \
+  $(foreach c,$(COV_CONFIGS),$(call tb_results,$(c)))
 
-ifdef COVERAGE
-COV_VFLAGS := --coverage-line --coverage-user $(call relative,$(COV_SV)) $(COV_CPP) -CFLAGS -I$(CURDIR)
-export RZ_COV_DIR := $(COV_DIR)/runs
-$(L1_BINARIES) $(L2_BINARIES) $(DET_BINARIES) $(XBAR_BINARIES) $(MEM_BINARIES) $(CTRL_BINARIES) $(TB_BINARIES): \
-  $(COV_SV) $(COV_CPP)
+# Paths relative to the tree, so that a mutant build in a copy of the tree
+# passes the same options and finds its objects in the object cache
+COV_VFLAGS = $(if $(filter $(COV_BINARIES),$@),--coverage-line --coverage-user $(call relative,$(COV_SV) $(COV_CPP)))
+$(COV_BINARIES): $(COV_SV) $(COV_CPP)
+$(COV_RESULTS): export RZ_COV_FILE = $(@:.result=.dat)
 
-.PHONY: coverage-objects coverage-binaries
-coverage-objects: $(TB_OBJECTS)
-coverage-binaries: $(TB_BINARIES) $(L2_BINARIES) $(L1_BINARIES) $(DET_BINARIES) $(XBAR_BINARIES) $(MEM_BINARIES) \
-  $(CTRL_BINARIES)
-endif
+.PHONY: coverage coverage-report
 
-.PHONY: coverage coverage-build coverage-report
+# The same test runs as make test, on the same binaries
+coverage:
+	@mkdir -p $(COV_DIR)
+	+@$(MAKE) --no-print-directory -k $(COV_RESULTS) > $(COV_DIR)/tests.log 2>&1; \
+	$(MAKE) --no-print-directory coverage-report
 
-coverage-build:
-	+@$(COV_MAKE) coverage-objects
-	+@$(COV_MAKE) coverage-binaries
-
-# A test that fails here fails the coverage stage too. Its PASS lines stay in
-# tests.log, since make test prints them already.
-coverage: coverage-build
-	@rm -rf $(COV_DIR)/runs
-	@mkdir -p $(COV_DIR)/runs
-	+@rc=0; $(COV_MAKE) -k $(COV_TARGETS) > $(COV_DIR)/tests.log 2>&1 || rc=1; \
-	grep -h '^FAIL' $(COV_DIR)/tests.log | sed 's/^FAIL /FAIL coverage run: /'; \
-	echo "coverage run: $$(grep -c '^PASS' $(COV_DIR)/tests.log) tests passed, $$(grep -c '^KNOWN' $(COV_DIR)/tests.log) known, $$(ls $(COV_DIR)/runs | wc -l) coverage files"; \
-	$(MAKE) --no-print-directory coverage-report || rc=1; exit $$rc
-
+# Reads the results and coverage files that the last test runs left. A test
+# that failed fails the report too, and so does a missing result or a passed
+# run without its file.
 coverage-report:
-	@runs=$$(ls $(COV_DIR)/runs/*.dat 2> /dev/null | wc -l); \
-	if [ "$$runs" = 0 ]; then echo "FAIL coverage: no coverage data in $(COV_DIR)/runs"; exit 1; fi; \
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/runs/*.dat > $(COV_DIR)/merge.log 2>&1 \
+	@mkdir -p $(COV_DIR)
+	@rc=0; passed=0; known=0; failed=0; files=(); \
+	for result in $(COV_RESULTS); do \
+	  data=$${result%.result}.dat; \
+	  if [ ! -s $$result ]; then echo "FAIL coverage: no result $$result (run make test or make coverage)"; rc=1; continue; fi; \
+	  case $$(head -c 5 $$result) in \
+	    PASS*) passed=$$((passed + 1)) ;; \
+	    KNOWN) known=$$((known + 1)) ;; \
+	    *) failed=$$((failed + 1)) ;; \
+	  esac; \
+	  if [ -s $$data ]; then files+=($$data); \
+	  elif grep -q '^PASS' $$result; then echo "FAIL coverage: no coverage file from $$(cat $$result)"; rc=1; fi; \
+	done; \
+	echo "coverage runs: $$passed passed, $$known known, $$failed failed, $${#files[@]} coverage files"; \
+	if [ $$failed -gt 0 ]; then echo "FAIL coverage: $$failed of its runs failed their test"; rc=1; fi; \
+	if [ $${#files[@]} = 0 ]; then echo "FAIL coverage: no coverage data"; exit 1; fi; \
+	printf '%s\n' "$${files[@]}" > $(COV_DIR)/files.txt; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/files.txt) > $(COV_DIR)/merge.log 2>&1 \
 	  || { echo "FAIL coverage: merge failed (see $(COV_DIR)/merge.log)"; exit 1; }; \
 	python3 $(CURDIR)/dv/cov/rollup.py --root $(CURDIR) --exclusions $(COV_EXCLUSIONS) \
-	  --runs $$runs $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt; \
-	exit $${PIPESTATUS[0]}
+	  --runs $${#files[@]} $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt; \
+	[ $${PIPESTATUS[0]} = 0 ] && exit $$rc
