@@ -18,13 +18,15 @@ endif
 VERILATOR_OPT ?= -O1
 VERILATOR_BUILD = -MAKEFLAGS "OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT) OPT_GLOBAL=$(VERILATOR_OPT)"
 
-# Unit testbenches are Verilated from paths relative to the tree and compiled
+# Testbenches are Verilated from paths relative to the tree and compiled
 # through an object cache. A mutant build in a copy of the tree then compiles
 # only the C++ that its fault changed and takes the rest from the base build.
+# Verilator's runtime is built at VERILATOR_OPT in every build, so that the
+# builds share its objects through the cache.
 OBJ_CACHE ?= $(BUILD)/objcache
 export RZ_OBJ_CACHE := $(OBJ_CACHE)
 relative = $(patsubst $(CURDIR)/%,%,$(1))
-unit_build = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=$(1) OPT_GLOBAL=$(1) OBJCACHE=$(CURDIR)/dv/mutants/objcache.sh"
+unit_build = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=$(1) OPT_GLOBAL=$(VERILATOR_OPT) OBJCACHE=$(CURDIR)/dv/mutants/objcache.sh"
 
 # Shipped builds: NumCu NumBanks DetEntries
 BUILDS := 16x8x256 4x2x64 2x1x64

@@ -58,7 +58,7 @@ $(TB_BUILD)/%/rz_tb_regs.o: $(TB_ROOT)/dv/tb/rz_tb_regs.c $(TB_REGS_INC)/rz_scc_
 
 $(TB_BUILD)/%/Vrz_tb_top: $(TB_RTL_DEPS) $(TB_SV_DEPS) $(TB_BUILD)/%/rz_ref.o $(TB_BUILD)/%/rz_tb_regs.o
 	@rm -f $@
-	+@cd $(TB_ROOT) && $(TB_VERILATOR) --binary --timing --assert $(COV_VFLAGS) $(VERILATOR_BUILD) \
+	+@cd $(TB_ROOT) && $(TB_VERILATOR) --binary --timing --assert $(COV_VFLAGS) $(call unit_build,$(VERILATOR_OPT)) \
 	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	  +define+TB_NUM_CU=$(call tb_cus,$*) +define+TB_NUM_BANKS=$(call tb_banks,$*) \
 	  +define+TB_DET_ENTRIES=$(TB_DET_$*) $(TB_VFLAGS_$*) --output-groups $(or $(TB_GROUPS_$*),16) \
