@@ -15,7 +15,8 @@ module tb_rz_l2_retire;
   logic [   L2WayW-1:0] way;
   logic [    LineW-1:0] install_line;
   logic                 forward;
-  logic [    LineW-1:0] forward_line;
+  logic                 held;
+  logic [    LineW-1:0] held_line;
   logic                 push;
   logic [   L2SetW-1:0] push_set;
   logic [   L2WayW-1:0] push_way;
@@ -35,9 +36,11 @@ module tb_rz_l2_retire;
       .install_i     (install),
       .set_i         (set),
       .way_i         (way),
+      .install_way_i (way),
       .install_line_i(install_line),
       .forward_o     (forward),
-      .forward_line_o(forward_line),
+      .held_o        (held),
+      .held_line_o   (held_line),
       .push_i        (push),
       .push_set_i    (push_set),
       .push_way_i    (push_way),
@@ -106,8 +109,13 @@ module tb_rz_l2_retire;
     return line;
   endfunction
 
-  // Outputs against the model, just before the clock edge
+  // Outputs against the model, just before the clock edge. The held line of
+  // an access is checked in the next cycle against the model's line as it
+  // was at the access.
   int pop_slot;
+  logic checked_access = 1'b0;
+  logic expect_held = 1'b0;
+  logic [LineW-1:0] expect_held_line;
 
   task automatic check_outputs();
     int slot;
@@ -118,7 +126,11 @@ module tb_rz_l2_retire;
     if ($isunknown(count)) fail($sformatf("count_o is %b", count));
     if ($isunknown(pop)) fail($sformatf("pop_o is %b", pop));
     if ($isunknown(forward)) fail($sformatf("forward_o is %b", forward));
-    if ($isunknown(forward_line)) fail("forward_line_o has X or Z bits");
+    if (checked_access) begin
+      if (held !== expect_held) fail($sformatf("held_o %b after the access, model %b", held, expect_held));
+      if (expect_held && held_line !== expect_held_line)
+        fail("held_line_o differs from the model's line at the access");
+    end
 
     if (count !== CountW'(model_count()))
       fail($sformatf("count_o %0d, model %0d", count, model_count()));
@@ -136,8 +148,9 @@ module tb_rz_l2_retire;
     end
     if (forward !== expect_forward)
       fail($sformatf("forward_o %b for set %0d way %0d, model %b", forward, set, way, expect_forward));
-    if (expect_forward && forward_line !== expect_line)
-      fail($sformatf("forward_line_o for set %0d way %0d differs from the model", set, way));
+    checked_access = access;
+    expect_held = access && !install && expect_forward && !(push && push_set == set && push_way == way);
+    expect_held_line = expect_line;
     if (access && expect_forward) begin
       if (push && push_set == set && push_way == way) seen_forward_pushed++;
       else seen_forward_buffered++;

@@ -18,6 +18,7 @@ module rz_l2_data
     input logic              install_i,
     input logic [L2SetW-1:0] set_i,
     input logic [L2WayW-1:0] way_i,
+    input logic [L2WayW-1:0] install_way_i,
 
     // Fill beat, one cycle after its query
     input logic                 beat_i,
@@ -63,7 +64,8 @@ module rz_l2_data
   logic [    LineW-1:0] pop_line;
   logic [   L2SubW-1:0] pop_sub;
   logic                 forward;
-  logic [    LineW-1:0] forward_line;
+  logic                 held;
+  logic [    LineW-1:0] held_line;
 
   // Bytes of the beat that a fill leaves alone
   logic [BeatBytes-1:0] fill_keep;
@@ -131,9 +133,11 @@ module rz_l2_data
       .install_i     (install_i),
       .set_i         (set_i),
       .way_i         (way_i),
+      .install_way_i (install_way_i),
       .install_line_i(install_line),
       .forward_o     (forward),
-      .forward_line_o(forward_line),
+      .held_o        (held),
+      .held_line_o   (held_line),
       .push_i        (push_i),
       .push_set_i    (push_set_i),
       .push_way_i    (push_way_i),
@@ -190,7 +194,9 @@ module rz_l2_data
   end
 
   // Read result with forwarding. An install answers its own target from
-  // the fill line, which it registers like a forwarded line.
+  // the fill line, which it registers like a pushed line. The pushed line is
+  // registered on every read while W pushes, whether or not it is the line
+  // read, so that the load enable does not wait for the way.
   logic              forward_q;
   logic [ LineW-1:0] forward_line_q;
   logic [L2SubW-1:0] read_sub_q;
@@ -207,10 +213,11 @@ module rz_l2_data
 
   always_ff @(posedge clk_i) begin
     if (install_i) forward_line_q <= install_line;
-    else if (read_i && forward) forward_line_q <= forward_line;
+    else if (read_i && push_i) forward_line_q <= push_line_i;
   end
 
-  assign read_line_o = forward_q ? forward_line_q : {rdata[read_sub_q][1], rdata[read_sub_q][0]};
+  assign read_line_o = !forward_q ? {rdata[read_sub_q][1], rdata[read_sub_q][0]} :
+      (held ? held_line : forward_line_q);
 
 `ifndef SYNTHESIS
   read_or_install_a :

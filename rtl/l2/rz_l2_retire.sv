@@ -2,7 +2,8 @@
 // here, one entry per line, and leave through any sub-bank that the D stage
 // leaves idle. An install into a buffered way replaces the entry with the
 // fill line, and an access to a line that is buffered, or pushed in the same
-// cycle, is forwarded from here.
+// cycle, is forwarded from here. The line of a buffered entry is read out in
+// the cycle after the access, from the entry picked in the access's cycle.
 module rz_l2_retire
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -18,11 +19,13 @@ module rz_l2_retire
     input logic              install_i,
     input logic [L2SetW-1:0] set_i,
     input logic [L2WayW-1:0] way_i,
+    input logic [L2WayW-1:0] install_way_i,
     input logic [ LineW-1:0] install_line_i,
 
-    // Line for the access
+    // Line for the access. The held line follows one cycle later.
     output logic             forward_o,
-    output logic [LineW-1:0] forward_line_o,
+    output logic             held_o,
+    output logic [LineW-1:0] held_line_o,
 
     // W stage push
     input logic              push_i,
@@ -49,6 +52,7 @@ module rz_l2_retire
 
   logic [     L2SubW-1:0] access_sub;
   logic [RetireDepth-1:0] access_match;
+  logic [RetireDepth-1:0] install_match;
   logic [RetireDepth-1:0] push_match;
   logic [RetireDepth-1:0] pop_candidate;
   logic                   pop;
@@ -63,6 +67,8 @@ module rz_l2_retire
   always_comb begin
     for (int unsigned i = 0; i < RetireDepth; i++) begin
       access_match[i] = entry_valid_q[i] && (entry_set_q[i] == set_i) && (entry_way_q[i] == way_i);
+      install_match[i] = entry_valid_q[i] && (entry_set_q[i] == set_i) &&
+          (entry_way_q[i] == install_way_i);
       push_match[i] = entry_valid_q[i] && (entry_set_q[i] == push_set_i) &&
           (entry_way_q[i] == push_way_i);
       // An entry being coalesced into this cycle stays for a later slot.
@@ -84,10 +90,24 @@ module rz_l2_retire
     end
   end
 
+  // The wide line select takes a one-hot copy of the pick, so that its
+  // buffer tree stays off the address, which goes on to the RAMs.
+  logic [RetireDepth-1:0] pop_first;
+  logic [      LineW-1:0] pop_line;
+
+  assign pop_first = pop_candidate & ~(pop_candidate - 1'b1);
+
+  always_comb begin
+    pop_line = '0;
+    for (int unsigned i = 0; i < RetireDepth; i++) begin
+      if (pop_first[i]) pop_line = pop_line | entry_line_q[i];
+    end
+  end
+
   assign pop_o = pop;
   assign pop_set_o = entry_set_q[pop_index];
   assign pop_way_o = entry_way_q[pop_index];
-  assign pop_line_o = entry_line_q[pop_index];
+  assign pop_line_o = pop_line;
 
   always_comb begin
     push_free_found = 1'b0;
@@ -109,12 +129,14 @@ module rz_l2_retire
     end
   end
 
-  // Entry payload needs no reset, entry_valid_q guards every use.
+  // Entry payload needs no reset, entry_valid_q guards every use. An install
+  // matches on its replay way, which comes from a register, so that the late
+  // way of a tag compare never reaches the line enables.
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < RetireDepth; i++) begin
       if (push_i && push_match[i]) begin
         entry_line_q[i] <= push_line_i;
-      end else if (install_i && access_match[i]) begin
+      end else if (install_i && install_match[i]) begin
         entry_line_q[i] <= install_line_i;
       end
     end
@@ -132,30 +154,45 @@ module rz_l2_retire
     end
   end
 
-  // Forward to the access
-  logic             forward;
-  logic [LineW-1:0] forward_line;
+  // Forward to the access. A held entry's line is read in the next cycle.
+  // It cannot change at that edge, because a push to it would hit the access
+  // and be forwarded instead, an install is not held, and an entry in the
+  // accessed sub-bank is neither popped nor reused.
+  logic                   forward;
+  logic [RetireDepth-1:0] held;
+  logic [RetireDepth-1:0] held_q;
+  logic [      LineW-1:0] held_line;
 
   always_comb begin
-    forward = 1'b0;
-    forward_line = push_line_i;
-    if (push_hits_access) begin
-      forward = 1'b1;
-    end else begin
-      for (int unsigned i = 0; i < RetireDepth; i++) begin
-        if (access_match[i]) begin
-          forward = 1'b1;
-          forward_line = entry_line_q[i];
-        end
+    forward = push_hits_access;
+    held = '0;
+    for (int unsigned i = 0; i < RetireDepth; i++) begin
+      if (access_match[i]) begin
+        forward = 1'b1;
+        held[i] = !push_hits_access && !install_i;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= '0;
+    else if (access_i) held_q <= held;
+  end
+
+  always_comb begin
+    held_line = '0;
+    for (int unsigned i = 0; i < RetireDepth; i++) begin
+      if (held_q[i]) held_line = held_line | entry_line_q[i];
+    end
+  end
+
   assign forward_o = forward;
-  assign forward_line_o = forward_line;
+  assign held_o = (held_q != '0);
+  assign held_line_o = held_line;
 
 `ifndef SYNTHESIS
   logic [IndexW-1:0] access_index;
+  logic [ LineW-1:0] access_line;
 
   always_comb begin
     access_index = '0;
@@ -164,6 +201,8 @@ module rz_l2_retire
     end
   end
 
+  assign access_line = entry_line_q[access_index];
+
   push_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_i && (push_match == '0) |-> push_free_found);
@@ -171,6 +210,11 @@ module rz_l2_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(access_match));
   install_not_pushed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(install_i && push_hits_access));
+  install_on_its_way_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) install_i |-> way_i == install_way_i);
+  held_line_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access_i && (held != '0) |=> held_line == $past(access_line));
   install_replaces_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       install_i && (access_match != '0) |=> entry_valid_q[$past(
