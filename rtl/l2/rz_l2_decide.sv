@@ -47,7 +47,6 @@ module rz_l2_decide
     input logic walk_locked_i,
 
     // Decision
-    output logic [LineAddrW-1:0] line_o,
     output logic [TagBits-1:0] tag_o,
     output logic [L2Ways-1:0] way_match_o,
     output logic retry_o,
@@ -90,7 +89,6 @@ module rz_l2_decide
   endfunction
 
   // D stage decode
-  logic [LineAddrW-1:0] d_line;
   logic [  TagBits-1:0] d_tag;
   logic [LineBytes-1:0] d_word_mask;
   logic [LineBytes-1:0] d_write_mask;
@@ -114,8 +112,7 @@ module rz_l2_decide
   logic [   L2WayW-1:0] victim_way;
   logic                 victim_dirty;
 
-  assign d_line = req_i.addr[AddrW-1:OffsetW];
-  assign d_tag = d_line[LineAddrW-1-:TagBits];
+  assign d_tag = req_i.addr[AddrW-1-:TagBits];
   assign d_word_mask = l2_word_mask(req_i.addr[OffsetW-1:2], req_i.size64);
   assign d_read = (req_i.kind == RZ_XREQ_READ);
   assign d_write = (req_i.kind == RZ_XREQ_WRITE);
@@ -448,7 +445,6 @@ module rz_l2_decide
   assign unused_req = ^req_i;
 
   // Outputs
-  assign line_o = d_line;
   assign tag_o = d_tag;
   assign way_match_o = way_match;
   assign retry_o = dec_retry;

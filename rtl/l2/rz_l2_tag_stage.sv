@@ -110,6 +110,7 @@ module rz_l2_tag_stage
     output l2_src_e                d_src_o,
     output logic                   d_retry_o,
     output l2_req_t                d_req_o,
+    output l2_req_t                d_decide_req_o,
     output logic     [ L2SetW-1:0] d_set_o,
     output logic                   d_uses_set_o,
     output logic                   d_legal_o,
@@ -126,6 +127,7 @@ module rz_l2_tag_stage
     output logic     [ L2WayW-1:0] d_way_o,
     output logic                   d_err_o,
     output logic                   d_install_o,
+    output logic                   d_data_read_o,
     output logic                   d_merged_o
 );
 
@@ -184,6 +186,7 @@ module rz_l2_tag_stage
   l2_src_e                d_src_q;
   logic                   d_retry_q;
   l2_req_t                d_req_q;
+  l2_req_t                d_decide_req_q;
   logic     [ L2SetW-1:0] d_set_q;
   logic                   d_uses_set_q;
   logic                   d_writer_q;
@@ -203,6 +206,7 @@ module rz_l2_tag_stage
   logic                   d_err_q;
   logic                   d_install_q;
   logic                   d_install_merge_q;
+  logic                   d_data_read_q;
 
   // Tag stage register
   logic                   t_valid_q;
@@ -360,8 +364,11 @@ module rz_l2_tag_stage
     if (update_touch_i && (d_set_q == t_set)) t_plru = update_plru_i;
   end
 
+  logic t_cam_hit;
+
   assign cam_alloc_here = alloc_i && (d_req_q.addr[AddrW-1:OffsetW] == t_line);
   assign cam_freed = replay_free_i && (d_mshr_q == cam_index_i);
+  assign t_cam_hit = (t_src_q == L2_SRC_XREQ) && ((cam_hit_i && !cam_freed) || cam_alloc_here);
 
   // D stage register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,6 +395,7 @@ module rz_l2_tag_stage
       d_err_q           <= 1'b0;
       d_install_q       <= 1'b0;
       d_install_merge_q <= 1'b0;
+      d_data_read_q     <= 1'b0;
     end else begin
       d_valid_q <= t_advance;
       d_src_q <= t_src_q;
@@ -401,7 +409,7 @@ module rz_l2_tag_stage
       d_tags_bypass_q <= tags_bypass;
       d_dirty_bypass_q <= dirty_bypass;
       d_legal_q <= t_legal;
-      d_cam_hit_q <= (t_src_q == L2_SRC_XREQ) && ((cam_hit_i && !cam_freed) || cam_alloc_here);
+      d_cam_hit_q <= t_cam_hit;
       d_cam_index_q <= cam_alloc_here ? alloc_index_i : cam_index_i;
       d_lines_q <= t_lines;
       d_plru_q <= t_plru;
@@ -411,11 +419,22 @@ module rz_l2_tag_stage
       d_err_q <= t_err_q;
       d_install_q <= t_advance && t_install_q;
       d_install_merge_q <= t_install_merge_q;
+      // Data array read in D, made here so that its sub-bank select and the
+      // retire buffer's pick start at one flop of their own
+      d_data_read_q <= t_advance && t_uses_set && !t_retry && !t_cam_hit && !t_install_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (t_advance) d_req_q <= t_req_q;
+  end
+
+  // A copy of the request for the tag compare and decision in D, so that
+  // they do not wait for the buffer tree of d_req_q, whose address reaches
+  // every MSHR. Yosys would merge the two registers, so the copy is kept.
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (t_advance) d_decide_req_q <= t_req_q;
   end
 
   // The fill line is read once, as the install leaves T
@@ -439,6 +458,7 @@ module rz_l2_tag_stage
   assign d_src_o = d_src_q;
   assign d_retry_o = d_retry_q;
   assign d_req_o = d_req_q;
+  assign d_decide_req_o = d_decide_req_q;
   assign d_set_o = d_set_q;
   assign d_uses_set_o = d_uses_set_q;
   assign d_legal_o = d_legal_q;
@@ -455,6 +475,7 @@ module rz_l2_tag_stage
   assign d_way_o = d_way_q;
   assign d_err_o = d_err_q;
   assign d_install_o = d_install_q;
+  assign d_data_read_o = d_data_read_q;
   assign d_merged_o = d_install_merge_q;
 
 `ifndef SYNTHESIS
