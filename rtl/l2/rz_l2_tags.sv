@@ -49,7 +49,6 @@ module rz_l2_tags
 
   logic [L2SubW-1:0] lookup_sub;
   logic [L2SubW-1:0] row_sub;
-  logic [L2SubW-1:0] lookup_sub_q;
   logic [L2SubW-1:0] late_sub_q;
   logic [TagRowW-1:0] tag_rdata[L2SubBanks];
   logic [DirtyRowW-1:0] dirty_rdata[L2SubBanks];
@@ -106,19 +105,28 @@ module rz_l2_tags
 `endif
   end
 
-  // Row output select
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_sub_q <= '0;
-      late_sub_q   <= '0;
-    end else begin
-      if (lookup_tags_i || lookup_dirty_i) lookup_sub_q <= lookup_sub;
-      if (row_dirty_read_i) late_sub_q <= row_sub;
+  // Row output select. Every way has its own copy of the lookup's sub-bank,
+  // because one register would drive the select of all 1,424 row bits
+  // through a deep buffer tree ahead of the tag compare in D. Yosys would
+  // merge the copies, so each is kept.
+  for (genvar way = 0; way < L2Ways; way++) begin : g_way_select
+    logic [L2SubW-1:0] lookup_sub_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) lookup_sub_q <= '0;
+      else if (lookup_tags_i || lookup_dirty_i) lookup_sub_q <= lookup_sub;
     end
+
+    assign tag_row_o[way] = tag_rdata[lookup_sub_q][way*TagBits+:TagBits];
+    assign dirty_row_o[way] = dirty_rdata[lookup_sub_q][way*LineBytes+:LineBytes];
   end
 
-  assign tag_row_o = tag_rdata[lookup_sub_q];
-  assign dirty_row_o = dirty_rdata[lookup_sub_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) late_sub_q <= '0;
+    else if (row_dirty_read_i) late_sub_q <= row_sub;
+  end
+
   assign late_dirty_row_o = dirty_rdata[late_sub_q];
 
   // Line state and PLRU
