@@ -1,8 +1,8 @@
 // M stage register of the L2 bank. It holds the D-stage decision, writes the
 // new tag and dirty rows of the set (or reads a dirty row late for a read miss
 // with a dirty victim), and reports each crossbar flit's fate. The rows it
-// holds are exactly the set's rows after this access, so a same-set access one
-// cycle behind takes them in place of a RAM read.
+// puts out are exactly the set's rows after this access, so a same-set access
+// one cycle behind takes them in place of a RAM read.
 module rz_l2_row_stage
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -83,9 +83,11 @@ module rz_l2_row_stage
   logic       [   L2WayW-1:0] m_way_q;
   logic                       m_tag_write_q;
   tag_row_t                   m_tag_row_q;
+  logic       [  TagBits-1:0] m_tag_q;
   logic                       m_dirty_write_q;
   logic                       m_dirty_read_q;
   dirty_row_t                 m_dirty_row_q;
+  logic       [LineBytes-1:0] m_new_mask_q;
   l2_rsp_e                    m_rsp_q;
   logic                       m_rsp_atomic_q;
   l2_op_e                     m_op_q;
@@ -96,17 +98,6 @@ module rz_l2_row_stage
   logic       [LineAddrW-1:0] m_evict_line_q;
   logic                       m_err_pulse_q;
   l2_det_t                    m_det_q;
-
-  // Rows after this access
-  tag_row_t                   next_tag_row;
-  dirty_row_t                 next_dirty_row;
-
-  always_comb begin
-    next_tag_row   = tag_row_i;
-    next_dirty_row = dirty_row_i;
-    if (tag_write_i) next_tag_row[way_i] = tag_i;
-    if (dirty_write_i) next_dirty_row[way_i] = new_mask_i;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,8 +142,10 @@ module rz_l2_row_stage
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       m_req_q        <= req_i;
-      m_tag_row_q    <= next_tag_row;
-      m_dirty_row_q  <= next_dirty_row;
+      m_tag_row_q    <= tag_row_i;
+      m_tag_q        <= tag_i;
+      m_dirty_row_q  <= dirty_row_i;
+      m_new_mask_q   <= new_mask_i;
       m_evict_mask_q <= evict_mask_i;
       m_evict_line_q <= evict_line_i;
     end
@@ -176,8 +169,15 @@ module rz_l2_row_stage
   assign row_tag_write_o = m_valid_q && m_tag_write_q;
   assign row_dirty_write_o = m_valid_q && m_dirty_write_q;
   assign row_dirty_read_o = m_valid_q && m_dirty_read_q;
-  assign row_tags_o = m_tag_row_q;
-  assign row_dirty_o = m_dirty_row_q;
+
+  // Rows after this access. The way's new tag and mask go in here rather
+  // than in D, where the way comes late out of the tag compare.
+  always_comb begin
+    row_tags_o  = m_tag_row_q;
+    row_dirty_o = m_dirty_row_q;
+    if (m_tag_write_q) row_tags_o[m_way_q] = m_tag_q;
+    if (m_dirty_write_q) row_dirty_o[m_way_q] = m_new_mask_q;
+  end
 
   assign done_valid_o = m_done_q;
   assign done_cu_o = m_req_q.cu;
