@@ -175,10 +175,15 @@ module rz_l2_exec_stage
   assign m_handover = m_valid_i && (m_rsp_i == L2_RSP_PARKED) && m_det_i.park &&
       (m_req_i.kind == RZ_XREQ_ATOMIC);
 
-  // A stage register
+  // A stage register. The atomic response's push into the response queue
+  // is decided here in M, so that it starts at a flop of its own rather than
+  // at the buffer tree of a_valid_q.
+  logic a_rsp_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q       <= 1'b0;
+      a_rsp_valid_q   <= 1'b0;
       a_set_q         <= '0;
       a_way_q         <= '0;
       a_op_q          <= L2_OP_NONE;
@@ -190,6 +195,8 @@ module rz_l2_exec_stage
       a_handover_q    <= 1'b0;
     end else begin
       a_valid_q       <= m_valid_i && ((m_op_i != L2_OP_NONE) || m_evict_i || m_handover);
+      a_rsp_valid_q   <= m_valid_i && ((m_op_i != L2_OP_NONE) || m_evict_i || m_handover) &&
+          m_rsp_atomic_i && !l2_scope_system(m_req_i.scope) && !m_det_i.park;
       a_set_q         <= m_set_i;
       a_way_q         <= m_way_i;
       a_op_q          <= m_op_i;
@@ -261,7 +268,7 @@ module rz_l2_exec_stage
   logic a_system;
 
   assign a_system = l2_scope_system(a_req_q.scope);
-  assign a_rsp_valid_o = a_valid_q && a_rsp_atomic_q && !a_system && !a_det_q.park;
+  assign a_rsp_valid_o = a_rsp_valid_q;
   assign park_valid_o = a_valid_q && a_rsp_atomic_q && a_system;
 
   // Parked atomics. A system-scope one was performed earlier and carries its
@@ -317,6 +324,9 @@ module rz_l2_exec_stage
   writer_has_op_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       a_valid_q && a_writes_line_q |-> a_op_q != L2_OP_NONE);
+  rsp_valid_registered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_rsp_valid_q == (a_valid_q && a_rsp_atomic_q && !a_system && !a_det_q.park));
   parked_not_pushed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       det_park_valid_o |-> !a_rsp_valid_o && !park_valid_o);

@@ -23,7 +23,8 @@ module rz_l2_rsp_queue
     input logic  [CuIdW-1:0] push_new_cu_i,
     input xrsp_t             push_new_rsp_i,
 
-    // Parked response released by the detector
+    // Parked response on offer from the detector, and its push
+    input logic              offer_park_i,
     input logic              push_park_i,
     input logic  [CuIdW-1:0] push_park_cu_i,
     input xrsp_t             push_park_rsp_i,
@@ -61,6 +62,7 @@ module rz_l2_rsp_queue
   logic  [ Depth-1:0] high_first;
   logic  [ Depth-1:0] old_write;
   logic  [ Depth-1:0] new_write;
+  logic  [ Depth-1:0] park_slot;
   logic  [ Depth-1:0] park_write;
 
   // Eligible entries and the oldest among them
@@ -102,7 +104,8 @@ module rz_l2_rsp_queue
   end
 
   assign old_write  = push_old_i ? low_first : '0;
-  assign park_write = !push_park_i ? '0 : (push_old_i ? low_second : low_first);
+  assign park_slot  = !offer_park_i ? '0 : (push_old_i ? low_second : low_first);
+  assign park_write = push_park_i ? park_slot : '0;
   assign new_write  = push_new_i ? high_first : '0;
 
   // A later push is younger than an earlier one of the same cycle, so the
@@ -139,18 +142,24 @@ module rz_l2_rsp_queue
     end
   end
 
-  // Payload needs no reset, valid_q guards every use.
+  // Payload needs no reset, valid_q guards every use. A parked response on
+  // offer is written into its slot whether or not it is pushed, because the
+  // push waits for the room check of the tag stage, which comes late. The
+  // slot is free and stays free without the push, and a younger push wins it
+  // when they share it. The three selects of a slot are one-hot, so each
+  // payload bit is a plain AND-OR of the three pushes.
+  logic [Depth-1:0] park_take;
+
+  assign park_take = park_slot & ~new_write;
+
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < Depth; j++) begin
-      if (old_write[j]) begin
-        cu_q[j]  <= push_old_cu_i;
-        rsp_q[j] <= push_old_rsp_i;
-      end else if (new_write[j]) begin
-        cu_q[j]  <= push_new_cu_i;
-        rsp_q[j] <= push_new_rsp_i;
-      end else if (park_write[j]) begin
-        cu_q[j]  <= push_park_cu_i;
-        rsp_q[j] <= push_park_rsp_i;
+      if (old_write[j] || new_write[j] || park_take[j]) begin
+        cu_q[j] <= ({CuIdW{old_write[j]}} & push_old_cu_i) | ({CuIdW{new_write[j]}} & push_new_cu_i) |
+            ({CuIdW{park_take[j]}} & push_park_cu_i);
+        rsp_q[j] <= ({$bits(xrsp_t){old_write[j]}} & push_old_rsp_i) |
+            ({$bits(xrsp_t){new_write[j]}} & push_new_rsp_i) |
+            ({$bits(xrsp_t){park_take[j]}} & push_park_rsp_i);
       end
     end
   end
@@ -195,6 +204,11 @@ module rz_l2_rsp_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_new_i |-> $onehot(new_write));
   park_push_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_park_i |-> $onehot(park_write));
+  park_pushed_on_offer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_park_i |-> offer_park_i);
+  payload_one_hot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((old_write & new_write) | (old_write & park_take)) == '0);
   pushes_apart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((old_write & new_write) | (old_write & park_write) | (new_write & park_write)) == '0);
