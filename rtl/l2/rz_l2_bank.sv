@@ -96,6 +96,57 @@ module rz_l2_bank
     else enable_q <= 1'b1;
   end
 
+  // Reset, registered and replicated for each group of parts, so that the
+  // recovery check of a flop starts at a flop next to it rather than at the
+  // port. It asserts with rst_ni and releases with enable_q, one edge later.
+  // Nothing moves in the bank in the cycle between, because enable_q is low
+  // and every other unit is leaving reset too. Lint counts the disable iff
+  // of an assertion as a synchronous use of these flopped resets, which is
+  // harmless.
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_front_nq;  // input buffer, tag stage, rows, glue
+  logic rst_miss_nq;  // MSHRs, walk engine, write-back queue
+  logic rst_back_nq;  // data array, M, A and W stages, responses
+  logic rst_det_nq;  // detector slice
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Yosys merges equal flops, so each copy is kept. A simulation starts
+  // with the copies high, so that the first assertion of rst_ni reaches the
+  // parts as an edge and resets them at once, as the level does in silicon.
+  // The copies are written in plain always blocks for that.
+`ifndef SYNTHESIS
+  initial begin
+    rst_front_nq = 1'b1;
+    rst_miss_nq  = 1'b1;
+    rst_back_nq  = 1'b1;
+    rst_det_nq   = 1'b1;
+  end
+`endif
+
+  (* keep *)
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_front_nq <= 1'b0;
+    else rst_front_nq <= 1'b1;
+  end
+
+  (* keep *)
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_miss_nq <= 1'b0;
+    else rst_miss_nq <= 1'b1;
+  end
+
+  (* keep *)
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_back_nq <= 1'b0;
+    else rst_back_nq <= 1'b1;
+  end
+
+  (* keep *)
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_det_nq <= 1'b0;
+    else rst_det_nq <= 1'b1;
+  end
+
   // Fill beats beside the pipeline
   logic                          fill_query;
   logic       [     MshrIdW-1:0] fill_mshr;
@@ -112,6 +163,7 @@ module rz_l2_bank
   l2_src_e                       d_src;
   logic                          d_retry;
   l2_req_t                       d_req;
+  l2_req_t                       d_decide_req;
   logic       [      L2SetW-1:0] d_set;
   logic                          d_uses_set;
   logic                          d_legal;
@@ -129,6 +181,7 @@ module rz_l2_bank
   logic                          d_err;
   logic                          d_install;
   logic                          d_install_merge;
+  logic                          data_read;
 
   logic                          m_valid;
   l2_req_t                       m_req;
@@ -235,7 +288,7 @@ module rz_l2_bank
       .xreq_t(xreq_t)
   ) u_req_input (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_front_nq),
       .enable_i    (enable_q),
       .xreq_valid_i(xreq_valid_i),
       .xreq_ready_o(xreq_ready_o),
@@ -271,7 +324,7 @@ module rz_l2_bank
       .mem_fill_t (mem_fill_t)
   ) u_tag_stage (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_front_nq),
       .enable_i        (enable_q),
       .xreq_valid_i    (head_valid),
       .xreq_i          (head_req),
@@ -340,6 +393,7 @@ module rz_l2_bank
       .d_src_o         (d_src),
       .d_retry_o       (d_retry),
       .d_req_o         (d_req),
+      .d_decide_req_o  (d_decide_req),
       .d_set_o         (d_set),
       .d_uses_set_o    (d_uses_set),
       .d_legal_o       (d_legal),
@@ -356,6 +410,7 @@ module rz_l2_bank
       .d_way_o         (d_way),
       .d_err_o         (d_err),
       .d_install_o     (d_install),
+      .d_data_read_o   (data_read),
       .d_merged_o      (d_install_merge)
   );
 
@@ -407,6 +462,7 @@ module rz_l2_bank
       (walk_busy && (d_src != L2_SRC_WALK) ? WbSlots - 1 : WbSlots);
 
   assign walk_held = (walk_hold_set == d_set) ? walk_hold_ways : '0;
+  assign d_line = d_req.addr[AddrW-1:OffsetW];
 
   rz_l2_decide #(
       .BankBits(BankBits)
@@ -415,7 +471,7 @@ module rz_l2_bank
       .valid_i          (d_valid),
       .src_i            (d_src),
       .retry_i          (d_retry),
-      .req_i            (d_req),
+      .req_i            (d_decide_req),
       .set_i            (d_set),
       .legal_i          (d_legal),
       .cam_hit_i        (d_cam_hit),
@@ -437,7 +493,6 @@ module rz_l2_bank
       .walk_held_i      (walk_held),
       .walk_turn_i      (walk_turn),
       .walk_locked_i    (walk_locked),
-      .line_o           (d_line),
       .tag_o            (d_tag),
       .way_match_o      (way_match),
       .retry_o          (dec_retry),
@@ -476,7 +531,7 @@ module rz_l2_bank
       .NumCu(NumCu)
   ) u_walk_turn (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_front_nq),
       .d_valid_i (d_valid && (d_src == L2_SRC_XREQ) && (d_req.lane == RZ_LANE_NORMAL)),
       .d_walk_i  (dec_walk_request),
       .d_atomic_i(d_req.kind == RZ_XREQ_ATOMIC),
@@ -497,8 +552,8 @@ module rz_l2_bank
   logic [MshrIdW-1:0]   keep_a_index_q;
   logic [ L2WayW-1:0]   keep_a_way_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_front_nq) begin
+    if (!rst_front_nq) begin
       keep_m_valid_q <= 1'b0;
       keep_m_index_q <= '0;
       keep_m_way_q   <= '0;
@@ -566,7 +621,7 @@ module rz_l2_bank
       .xrsp_t(xrsp_t)
   ) u_detector (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_det_nq),
       .bank_index_i     (bank_index_i),
       .t_advance_i      (det_advance),
       .t_kind_i         (t_req.kind),
@@ -604,8 +659,8 @@ module rz_l2_bank
   logic event_drain_cmd_q;
   logic event_evict_pending_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_front_nq) begin
+    if (!rst_front_nq) begin
       event_promotion_q     <= 1'b0;
       event_drain_cmd_q     <= 1'b0;
       event_evict_pending_q <= 1'b0;
@@ -629,7 +684,7 @@ module rz_l2_bank
       .TagBits(TagBits)
   ) u_tags (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_front_nq),
       .lookup_tags_i    (lookup_tags),
       .lookup_dirty_i   (lookup_dirty),
       .lookup_set_i     (t_set),
@@ -658,7 +713,7 @@ module rz_l2_bank
       .NumCu(NumCu)
   ) u_mshr (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_miss_nq),
       .enable_i           (enable_q),
       .lookup_line_i      (t_line),
       .lookup_hit_o       (cam_hit),
@@ -718,8 +773,8 @@ module rz_l2_bank
 
   assign rd_out_free = !rd_out_valid_q || mem_rd_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_front_nq) begin
+    if (!rst_front_nq) begin
       rd_out_valid_q <= 1'b0;
       rd_out_q       <= '0;
     end else if (rd_out_free) begin
@@ -738,10 +793,7 @@ module rz_l2_bank
   // Data array. Every access that may need its line reads it, whatever the
   // decision, so the read enable comes from registers and only the way waits
   // for the tag compare. An install writes the line instead of reading it.
-  logic             data_read;
   logic [LineW-1:0] read_line;
-
-  assign data_read = d_valid && d_uses_set && !d_cam_hit && !d_install;
 
   // Newest copy of the way in M, saved for a merge
   logic [LineW-1:0] m_line;
@@ -750,11 +802,12 @@ module rz_l2_bank
       .RetireDepth(RetireDepth)
   ) u_data (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_back_nq),
       .read_i            (data_read),
       .install_i         (d_install),
       .set_i             (d_set),
       .way_i             (dec_way),
+      .install_way_i     (d_way),
       .beat_i            (beat_valid && !beat_err),
       .beat_half_i       (beat_last),
       .beat_index_i      (beat_mshr),
@@ -780,7 +833,7 @@ module rz_l2_bank
       .TagBits(TagBits)
   ) u_row_stage (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_back_nq),
       .load_i           (d_valid),
       .src_i            (d_src),
       .req_i            (d_req),
@@ -836,7 +889,7 @@ module rz_l2_bank
       .xrsp_t(xrsp_t)
   ) u_exec_stage (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_back_nq),
       .bank_index_i    (bank_index_i),
       .m_valid_i       (m_valid),
       .m_req_i         (m_req),
@@ -881,7 +934,7 @@ module rz_l2_bank
       .xrsp_t(xrsp_t)
   ) u_rsp_queue (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_back_nq),
       .enable_i       (enable_q),
       .push_old_i     (a_rsp_valid),
       .push_old_cu_i  (a_rsp_cu),
@@ -889,6 +942,7 @@ module rz_l2_bank
       .push_new_i     (m_rsp_valid),
       .push_new_cu_i  (m_req.cu),
       .push_new_rsp_i (m_rsp),
+      .offer_park_i   (det_rsp_valid),
       .push_park_i    (det_rsp_valid && det_rsp_ready),
       .push_park_cu_i (det_rsp_cu),
       .push_park_rsp_i(det_rsp),
@@ -908,7 +962,7 @@ module rz_l2_bank
       .xrsp_t(xrsp_t)
   ) u_rsp_port (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_back_nq),
       .enable_i         (enable_q),
       .bank_index_i     (bank_index_i),
       .credit_normal_i  (xrsp_credit_normal_i),
@@ -935,7 +989,7 @@ module rz_l2_bank
       .mem_wb_t(mem_wb_t)
   ) u_wb_queue (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_miss_nq),
       .push_i       (wb_push),
       .push_line_i  (wb_push_line),
       .push_data_i  (wb_push_data),
@@ -969,7 +1023,7 @@ module rz_l2_bank
       .WbCountW(WbCountW)
   ) u_walk (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_miss_nq),
       .bank_index_i (bank_index_i),
       .fence_i      (dec_walk_fence),
       .atomic_i     (dec_walk_atomic),
@@ -1118,6 +1172,9 @@ module rz_l2_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       d_valid |-> (!dec_tag_write || d_tags_valid) &&
       (!dec_dirty_write || d_dirty_valid));
+  data_read_registered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      data_read == (d_valid && d_uses_set && !d_cam_hit && !d_install));
   data_read_early_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_data_read |-> data_read || d_install);
 
