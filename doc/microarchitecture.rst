@@ -661,6 +661,19 @@ With two slots per line the pipeline has room to spare, and the 64 MSHRs
 become the limit. About 61 of them are not held for owed CUs, and over a
 lifetime of 214 cycles they give 0.28 lines per cycle.
 
+Reset
+~~~~~
+
+The bank registers ``rst_ni`` once more in four copies, one each for the
+front end (input buffer, tag stage, rows and glue), the MSHRs with the walk
+engine and write-back queue, the back end (data array, M, A and W and the
+response path) and the detector slice. Each copy asserts asynchronously with
+``rst_ni`` and releases on the next edge, so the recovery check of every
+flop starts at a flop of its own group instead of at the port. The copies
+release at the same edge as the bank's enable flop, which held every part
+idle in the cycle they add, so the bank's ports behave exactly as before and
+its input ready still rises on the edge after the enable.
+
 Boundary registers
 ~~~~~~~~~~~~~~~~~~
 
@@ -745,6 +758,16 @@ in any cycle in which D leaves its sub-bank alone. A read of a line that is in
 the buffer, or is pushed into it in the same cycle, gets the buffered copy
 instead of the RAM data. T holds writers while the buffer and the writers
 ahead in the pipeline could fill it, so a push always finds room.
+
+The way of a read is known only late in D, after the tag compare, so the
+buffer compares it against its eight entries and registers which entry
+matched, and the 512-bit line is selected from that entry in M, next to the
+RAM data. The entry cannot change at the edge in between. A push to it in the
+same cycle would be a push of the read's own line, which is forwarded from
+the pushed line instead, and an entry in the sub-bank that D reads is neither
+retired nor reused. An install matches the buffer on the way its MSHR
+reserved, which comes from a register, so the line enables of the entries
+never wait for the tag compare either.
 
 When a fill completes a partial line, the bytes that are dirty must survive
 it. We keep a copy of the partial line for that. The allocating read reads
