@@ -186,7 +186,13 @@ module rz_l2_tag_stage
   l2_src_e                d_src_q;
   logic                   d_retry_q;
   l2_req_t                d_req_q;
-  l2_req_t                d_decide_req_q;
+  rz_xreq_kind_e          d_decide_kind_q;
+  logic     [    AddrW-1:0] d_decide_addr_q;
+  logic     [LineBytes-1:0] d_decide_mask_q;
+  rz_amo_e                d_decide_amo_q;
+  logic                   d_decide_size64_q;
+  rz_order_e              d_decide_order_q;
+  rz_scope_e              d_decide_scope_q;
   logic     [ L2SetW-1:0] d_set_q;
   logic                   d_uses_set_q;
   logic                   d_writer_q;
@@ -425,16 +431,37 @@ module rz_l2_tag_stage
     end
   end
 
+  // The decision in D has a copy of the fields it reads, so that the tag
+  // compare does not wait for the buffer tree of d_req_q, whose address
+  // reaches every MSHR. Yosys merges equal flops, so both registers are kept.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (t_advance) d_req_q <= t_req_q;
   end
 
-  // A copy of the request for the tag compare and decision in D, so that
-  // they do not wait for the buffer tree of d_req_q, whose address reaches
-  // every MSHR. Yosys would merge the two registers, so the copy is kept.
   (* keep *)
   always_ff @(posedge clk_i) begin
-    if (t_advance) d_decide_req_q <= t_req_q;
+    if (t_advance) begin
+      d_decide_kind_q   <= t_req_q.kind;
+      d_decide_addr_q   <= t_req_q.addr;
+      d_decide_mask_q   <= t_req_q.mask;
+      d_decide_amo_q    <= t_req_q.amo;
+      d_decide_size64_q <= t_req_q.size64;
+      d_decide_order_q  <= t_req_q.order;
+      d_decide_scope_q  <= t_req_q.scope;
+    end
+  end
+
+  // The fields the decision does not read are tied off
+  always_comb begin
+    d_decide_req_o        = '0;
+    d_decide_req_o.kind   = d_decide_kind_q;
+    d_decide_req_o.addr   = d_decide_addr_q;
+    d_decide_req_o.mask   = d_decide_mask_q;
+    d_decide_req_o.amo    = d_decide_amo_q;
+    d_decide_req_o.size64 = d_decide_size64_q;
+    d_decide_req_o.order  = d_decide_order_q;
+    d_decide_req_o.scope  = d_decide_scope_q;
   end
 
   // The fill line is read once, as the install leaves T
@@ -458,7 +485,6 @@ module rz_l2_tag_stage
   assign d_src_o = d_src_q;
   assign d_retry_o = d_retry_q;
   assign d_req_o = d_req_q;
-  assign d_decide_req_o = d_decide_req_q;
   assign d_set_o = d_set_q;
   assign d_uses_set_o = d_uses_set_q;
   assign d_legal_o = d_legal_q;
