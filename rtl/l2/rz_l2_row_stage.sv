@@ -84,10 +84,12 @@ module rz_l2_row_stage
   logic                       m_tag_write_q;
   tag_row_t                   m_tag_row_q;
   logic       [  TagBits-1:0] m_tag_q;
+  logic       [   L2Ways-1:0] m_tag_ways_q;
   logic                       m_dirty_write_q;
   logic                       m_dirty_read_q;
   dirty_row_t                 m_dirty_row_q;
   logic       [LineBytes-1:0] m_new_mask_q;
+  logic       [   L2Ways-1:0] m_dirty_ways_q;
   l2_rsp_e                    m_rsp_q;
   logic                       m_rsp_atomic_q;
   l2_op_e                     m_op_q;
@@ -108,7 +110,9 @@ module rz_l2_row_stage
       m_set_q         <= '0;
       m_way_q         <= '0;
       m_tag_write_q   <= 1'b0;
+      m_tag_ways_q    <= '0;
       m_dirty_write_q <= 1'b0;
+      m_dirty_ways_q  <= '0;
       m_dirty_read_q  <= 1'b0;
       m_rsp_q         <= L2_RSP_NONE;
       m_rsp_atomic_q  <= 1'b0;
@@ -126,7 +130,9 @@ module rz_l2_row_stage
       m_set_q         <= set_i;
       m_way_q         <= way_i;
       m_tag_write_q   <= tag_write_i;
+      m_tag_ways_q    <= tag_write_i ? L2Ways'(1) << way_i : '0;
       m_dirty_write_q <= dirty_write_i;
+      m_dirty_ways_q  <= dirty_write_i ? L2Ways'(1) << way_i : '0;
       m_dirty_read_q  <= dirty_read_i;
       m_rsp_q         <= rsp_i;
       m_rsp_atomic_q  <= rsp_atomic_i;
@@ -171,12 +177,14 @@ module rz_l2_row_stage
   assign row_dirty_read_o = m_valid_q && m_dirty_read_q;
 
   // Rows after this access. The way's new tag and mask go in here rather
-  // than in D, where the way comes late out of the tag compare.
+  // than in D, where the way comes late out of the tag compare. The way is
+  // decoded into a flop per way, because the rows reach D's tag compare
+  // through its bypass and one binary way would select all 1,424 bits.
   always_comb begin
-    row_tags_o  = m_tag_row_q;
-    row_dirty_o = m_dirty_row_q;
-    if (m_tag_write_q) row_tags_o[m_way_q] = m_tag_q;
-    if (m_dirty_write_q) row_dirty_o[m_way_q] = m_new_mask_q;
+    for (int unsigned w = 0; w < L2Ways; w++) begin
+      row_tags_o[w]  = m_tag_ways_q[w] ? m_tag_q : m_tag_row_q[w];
+      row_dirty_o[w] = m_dirty_ways_q[w] ? m_new_mask_q : m_dirty_row_q[w];
+    end
   end
 
   assign done_valid_o = m_done_q;
@@ -200,6 +208,10 @@ module rz_l2_row_stage
   done_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_done_q == (m_valid_q && (m_src_q == L2_SRC_XREQ)));
+  ways_match_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (m_tag_ways_q == (m_tag_write_q ? L2Ways'(1) << m_way_q : '0)) &&
+      (m_dirty_ways_q == (m_dirty_write_q ? L2Ways'(1) << m_way_q : '0)));
   retry_only_xreq_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_valid_q && m_retry_q |-> m_src_q == L2_SRC_XREQ);
