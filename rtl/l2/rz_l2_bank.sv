@@ -111,15 +111,16 @@ module rz_l2_bank
   /* verilator lint_on SYNCASYNCNET */
 
   // Yosys merges equal flops, so each copy is kept. A simulation starts
-  // with the copies high, so that the first assertion of rst_ni reaches the
-  // parts as an edge and resets them at once, as the level does in silicon.
-  // The copies are written in plain always blocks for that.
+  // with the copies equal to rst_ni, so that the parts see at power-up what
+  // they saw of rst_ni itself, and a later assertion reaches them as an edge
+  // and resets them at once, as the level does in silicon. The copies are
+  // written in plain always blocks for that.
 `ifndef SYNTHESIS
   initial begin
-    rst_front_nq = 1'b1;
-    rst_miss_nq  = 1'b1;
-    rst_back_nq  = 1'b1;
-    rst_det_nq   = 1'b1;
+    rst_front_nq = rst_ni;
+    rst_miss_nq  = rst_ni;
+    rst_back_nq  = rst_ni;
+    rst_det_nq   = rst_ni;
   end
 `endif
 
