@@ -357,7 +357,7 @@ The figures below come from ``make synth``, and ``syn/report.sh`` prints
 them from the reports in ``build/syn/<unit>``. The control block, the memory
 port and the crossbar were run once their registered boundaries were merged,
 and the bank once all five units had theirs. Their RTL has not changed since
-those runs. The cells are the instances of the timing
+those runs, except the bank's (see its paragraph below). The cells are the instances of the timing
 run after ``repair_timing``, port buffers included, and the area leaves out
 the RAM black boxes. The slack after ``repair_design`` is the sized state,
 before ``repair_timing`` works on the worst paths. The time is the
@@ -446,15 +446,15 @@ of the run's OpenROAD process.
      -
    * - ``rz_l2_bank``
      - ``make synth SYN_UNITS=rz_l2_bank``
-     - 347,058 (sized)
-     - 46,426 (sized)
-     - -2,306.4
+     - 357,235 (sized)
+     - 47,276 (sized)
+     - -2,193.1
      - not finished
-     - -20,639,718.0 (sized)
-     - 28,798 (sized)
-     - 2.6
-     - 27
-     - ``u_tag_stage/d_req_q`` to ``u_data/u_retire/entry_line_q[6]``
+     - -19,226,868.0 (sized)
+     - 20,143 (sized)
+     - not finished
+     - not finished
+     - ``u_row_stage/m_way_q`` to ``u_tags/lines_q``
 
 Yosys maps the units to these cells, each part counted once per instance:
 
@@ -478,14 +478,14 @@ Yosys maps the units to these cells, each part counted once per instance:
      - ``rz_xbar_req_bank`` 8 x 140,827, ``rz_xbar_rsp_cu`` 16 x 21,766
      - 1,475,594
    * - ``rz_l2_bank``
-     - 6,819
-     - ``rz_scope_detector`` 84,419, ``rz_l2_data`` 51,181, ``rz_l2_mshr``
-       48,088, ``rz_l2_tags`` 46,623, ``rz_l2_rsp_queue`` 34,884,
-       ``rz_l2_exec_stage`` 19,314, ``rz_l2_wb_queue`` 13,505,
-       ``rz_l2_tag_stage`` 10,500, ``rz_l2_row_stage`` 9,858,
-       ``rz_l2_req_input`` 7,729, ``rz_l2_decide`` 5,049, ``rz_l2_walk``
-       4,097, ``rz_l2_rsp_port`` 2,170, ``rz_l2_walk_turn`` 644
-     - 344,880
+     - 6,813
+     - ``rz_scope_detector`` 84,251, ``rz_l2_mshr`` 47,952, ``rz_l2_tags``
+       45,848, ``rz_l2_data`` 38,289, ``rz_l2_rsp_queue`` 26,139,
+       ``rz_l2_exec_stage`` 19,290, ``rz_l2_wb_queue`` 13,505,
+       ``rz_l2_row_stage`` 12,718, ``rz_l2_tag_stage`` 9,798,
+       ``rz_l2_req_input`` 7,729, ``rz_l2_decide`` 5,100, ``rz_l2_walk``
+       4,096, ``rz_l2_rsp_port`` 2,168, ``rz_l2_walk_turn`` 644
+     - 324,340
 
 Both small units meet 400 MHz with every port group inside its budget. The
 memory port's worst path after ``repair_design`` runs from the read path's
@@ -508,16 +508,104 @@ to these cells: ``rz_l1_issue`` 52,400, ``rz_l1_miss`` 49,656,
 ``rz_l1_fill`` 1,746, ``rz_l1_sequencer`` 317, ``rz_l1_drain`` 121, and the
 glue 815.
 
-The bank misses by 2.3 ns after ``repair_design``, on a path inside it from
-the tag stage's request register in D to the line field of the data array's
-write-retire buffer. Every one of its port groups now meets its budget,
-where before the registered boundaries its request ready and response
-channel missed by 1.8 to 2.8 ns. ``repair_timing`` had made no progress past
-its first report after 8 minutes and was stopped so that the L1 could run,
-so the bank's row gives the state after ``repair_design`` (cells and area
-included), and its time runs to the stop. Yosys took 6 minutes for the bank,
-and the data array, which took 5.1 GB and 25 minutes before, 0.4 GB and 76
-seconds.
+The bank's RTL before the fixes below missed by 2.3 ns after
+``repair_design``, on a path inside it from the tag stage's request register
+in D to the line field of the data array's write-retire buffer, with 28,798
+failing endpoints. Every one of its port groups met its budget. Its
+``repair_timing`` made no progress past its first report, in one run stopped
+after 8 minutes and in a second one that reached the time limit of 50
+minutes (``make synth SYN_UNITS=rz_l2_bank``). Yosys took 6 to 8 minutes for
+the bank, and the data array, which took 5.1 GB and 25 minutes before, 0.4 GB
+and 76 seconds.
+
+The bank's row and cells above come from its RTL with the first set of
+fixes in the table below, before the last changes to the tag stage and the
+row stage, which have not been synthesized yet. It misses by 2.2 ns after
+``repair_design`` with 20,143 failing endpoints, and the reset's recovery
+check now passes with +899.4 ps through 4 cells. Its worst path has moved to
+one that the row stage's change opened, from the way register of M through
+the rows that D takes from M in its bypass, the tag compare and the decision
+to the line state of the tags. The row stage now decodes that way into a
+flop per way. ``repair_timing`` was still running when these figures were
+taken, so the row gives the sized state and no time or peak memory. Yosys
+took 9 minutes, and the request copy for the decision was merged back into
+``d_req_q`` by Yosys in this run, which the last change to the tag stage
+prevents.
+
+Paths inside the bank
+~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the worst path into each group of endpoints of the bank's
+RTL before the fixes, in the sized state. We read them with
+``report_checks`` from a run of ``syn/timing.tcl`` on that run's netlists,
+stopped after ``repair_design``, whose worst slack and failing endpoints
+were the same. Most of them start at one of two registers
+with a large load. The sub-bank select of the tag and dirty rows
+(``u_tags/lookup_sub_q``) picked all 1,424 row bits and took about 800 ps
+through its buffer tree before D's tag compare began, and the request
+register in D (``u_tag_stage/d_req_q``) fed the compare through a tree of
+about 700 ps, because its address also reaches every MSHR. Each fix keeps the
+bank's behaviour at its ports cycle-exact. We checked that for the first set
+of fixes, the RTL of the bank's row above, by running every test of
+``make test-l2`` (seed 1) before and after them with every output port of the
+bank written out each cycle, and the two traces were the same in every
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Slack before (ps)
+     - Cause
+     - Fix
+   * - ``u_data/u_retire/entry_line_q`` (4,096)
+     - -2,306.4
+     - An install's entry was matched on the way out of the tag compare,
+       whose select then fanned out to every line bit of the buffer.
+     - An install matches on the way its MSHR reserved, from the register
+       in D.
+   * - ``u_data/forward_line_q`` (512)
+     - -1,784.8
+     - A read's buffered line was selected in D by the late way.
+     - The matching entry is registered and its line is selected in M
+       (see L2 data array in the microarchitecture).
+   * - ``u_tags/lines_q`` (3,072), ``u_tag_stage/d_lines_q`` (48),
+       ``u_mshr/line_q`` (2,176)
+     - -1,562.7, -1,156.2, -773.7
+     - The row select's buffer tree, then the decision, then the line
+       state write into 64 sets.
+     - Every way has its own copy of the row select. The line state write
+       is not changed.
+   * - ``u_detector/d_copy_q`` (394), ``u_detector/table_q`` (3,152)
+     - -1,528.8, -1,411.5
+     - The row select's buffer tree and the decision, then about 1,800 ps
+       inside the detector from its ``d_perform_i``.
+     - The copies of the row select and of the request register only.
+   * - ``u_rsp_queue/rsp_q`` (3,448), ``u_rsp_queue/older_q`` (45)
+     - -1,397.0, -1,125.2
+     - The atomic response's push came from ``a_valid_q`` through its buffer
+       tree, and the payload was written through a chain of three selects,
+       each with its own tree.
+     - The push is registered in M. The payload is an AND-OR of one-hot
+       selects, and a parked response on offer is written into its free
+       slot before the room check decides the push.
+   * - Data RAM ``addr_i``, ``req_i``, ``we_i``, ``wdata_i``
+     - -846.1
+     - The read enable was decoded from four D registers, and the retire
+       buffer's pick went through the select tree of the 512-bit popped
+       line before it reached the address.
+     - The read enable is registered in T, and the popped line is
+       selected by a one-hot copy of the pick.
+   * - ``u_row_stage/m_dirty_row_q`` (1,024)
+     - -725.1
+     - The new dirty mask was written into the row by the late way in D.
+     - The way's new tag and mask go into the rows in M, selected by a
+       flop per way.
+   * - ``rst_ni`` (recovery)
+     - +5.5
+     - The port's 45% budget left about 1 ns for a reset tree of 15 cells.
+     - The reset is registered in four copies inside the bank (see Reset
+       under L2 bank in the microarchitecture).
 
 Paths between units
 -------------------
@@ -574,8 +662,8 @@ of every flop port of the runs above.
 The port groups of the memory port, the control block and the bank all
 meet their budgets. The tightest are the control block's ``apb_req_i`` at
 +102.9 ps, the memory port's ``fill_valid_o`` at +239.6 ps, and the bank's
-``rst_ni`` at +5.5 ps (the recovery check through a reset tree of 15 cells)
-and ``xrsp_valid_o`` at +74.2 ps, the bank's after ``repair_design``. The
+``xrsp_valid_o`` at +93.2 ps after ``repair_design``. The bank's ``rst_ni``
+reaches only the registered copies of the reset now, at +899.4 ps. The
 crossbar row's tightest is ``push_normal_i`` at +11.7 ps.
 
 Earlier timing fixes
@@ -604,7 +692,11 @@ Open items
 ----------
 
 The L1 has not been timed with its registered boundaries. The bank misses
-by 2.3 ns inside its own logic, and its ``repair_timing`` has not finished.
+by 2.2 ns inside its own logic, its ``repair_timing`` has not finished, and
+its last two RTL changes have not been synthesized. The paths left are the
+line state write of D's decision into the 64 sets of the tags, which can move
+to M behind a bypass of the lookup and the walk engine's read, the
+detector's own logic from ``d_perform_i``, and the decision itself.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.
