@@ -545,11 +545,11 @@ with a large load. The sub-bank select of the tag and dirty rows
 through its buffer tree before D's tag compare began, and the request
 register in D (``u_tag_stage/d_req_q``) fed the compare through a tree of
 about 700 ps, because its address also reaches every MSHR. Each fix keeps the
-bank's behaviour at its ports cycle-exact. We checked that for the first set
-of fixes, the RTL of the bank's row above, by running every test of
-``make test-l2`` (seed 1) before and after them with every output port of the
-bank written out each cycle, and the two traces were the same in every
-test.
+bank's behaviour at its ports cycle-exact. We checked that by running every
+test of ``make test-l2`` (seed 1, default crossbar depth) on the RTL before
+the fixes, on the RTL of the bank's row above and on the final RTL, with every
+output port of the bank written out each cycle, and the traces were the same
+in every test.
 
 .. list-table::
    :header-rows: 1
