@@ -1,8 +1,8 @@
 // M stage register of the L2 bank. It holds the D-stage decision, writes the
 // new tag and dirty rows of the set (or reads a dirty row late for a read miss
 // with a dirty victim), and reports each crossbar flit's fate. The rows it
-// holds are exactly the set's rows after this access, so a same-set access one
-// cycle behind takes them in place of a RAM read.
+// puts out are exactly the set's rows after this access, so a same-set access
+// one cycle behind takes them in place of a RAM read.
 module rz_l2_row_stage
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -83,9 +83,13 @@ module rz_l2_row_stage
   logic       [   L2WayW-1:0] m_way_q;
   logic                       m_tag_write_q;
   tag_row_t                   m_tag_row_q;
+  logic       [  TagBits-1:0] m_tag_q;
+  logic       [   L2Ways-1:0] m_tag_ways_q;
   logic                       m_dirty_write_q;
   logic                       m_dirty_read_q;
   dirty_row_t                 m_dirty_row_q;
+  logic       [LineBytes-1:0] m_new_mask_q;
+  logic       [   L2Ways-1:0] m_dirty_ways_q;
   l2_rsp_e                    m_rsp_q;
   logic                       m_rsp_atomic_q;
   l2_op_e                     m_op_q;
@@ -97,17 +101,6 @@ module rz_l2_row_stage
   logic                       m_err_pulse_q;
   l2_det_t                    m_det_q;
 
-  // Rows after this access
-  tag_row_t                   next_tag_row;
-  dirty_row_t                 next_dirty_row;
-
-  always_comb begin
-    next_tag_row   = tag_row_i;
-    next_dirty_row = dirty_row_i;
-    if (tag_write_i) next_tag_row[way_i] = tag_i;
-    if (dirty_write_i) next_dirty_row[way_i] = new_mask_i;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_valid_q       <= 1'b0;
@@ -117,7 +110,9 @@ module rz_l2_row_stage
       m_set_q         <= '0;
       m_way_q         <= '0;
       m_tag_write_q   <= 1'b0;
+      m_tag_ways_q    <= '0;
       m_dirty_write_q <= 1'b0;
+      m_dirty_ways_q  <= '0;
       m_dirty_read_q  <= 1'b0;
       m_rsp_q         <= L2_RSP_NONE;
       m_rsp_atomic_q  <= 1'b0;
@@ -135,7 +130,9 @@ module rz_l2_row_stage
       m_set_q         <= set_i;
       m_way_q         <= way_i;
       m_tag_write_q   <= tag_write_i;
+      m_tag_ways_q    <= tag_write_i ? L2Ways'(1) << way_i : '0;
       m_dirty_write_q <= dirty_write_i;
+      m_dirty_ways_q  <= dirty_write_i ? L2Ways'(1) << way_i : '0;
       m_dirty_read_q  <= dirty_read_i;
       m_rsp_q         <= rsp_i;
       m_rsp_atomic_q  <= rsp_atomic_i;
@@ -151,8 +148,10 @@ module rz_l2_row_stage
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       m_req_q        <= req_i;
-      m_tag_row_q    <= next_tag_row;
-      m_dirty_row_q  <= next_dirty_row;
+      m_tag_row_q    <= tag_row_i;
+      m_tag_q        <= tag_i;
+      m_dirty_row_q  <= dirty_row_i;
+      m_new_mask_q   <= new_mask_i;
       m_evict_mask_q <= evict_mask_i;
       m_evict_line_q <= evict_line_i;
     end
@@ -176,8 +175,17 @@ module rz_l2_row_stage
   assign row_tag_write_o = m_valid_q && m_tag_write_q;
   assign row_dirty_write_o = m_valid_q && m_dirty_write_q;
   assign row_dirty_read_o = m_valid_q && m_dirty_read_q;
-  assign row_tags_o = m_tag_row_q;
-  assign row_dirty_o = m_dirty_row_q;
+
+  // Rows after this access. The way's new tag and mask go in here rather
+  // than in D, where the way comes late out of the tag compare. The way is
+  // decoded into a flop per way, because the rows reach D's tag compare
+  // through its bypass and one binary way would select all 1,424 bits.
+  always_comb begin
+    for (int unsigned w = 0; w < L2Ways; w++) begin
+      row_tags_o[w]  = m_tag_ways_q[w] ? m_tag_q : m_tag_row_q[w];
+      row_dirty_o[w] = m_dirty_ways_q[w] ? m_new_mask_q : m_dirty_row_q[w];
+    end
+  end
 
   assign done_valid_o = m_done_q;
   assign done_cu_o = m_req_q.cu;
@@ -200,6 +208,10 @@ module rz_l2_row_stage
   done_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_done_q == (m_valid_q && (m_src_q == L2_SRC_XREQ)));
+  ways_match_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (m_tag_ways_q == (m_tag_write_q ? L2Ways'(1) << m_way_q : '0)) &&
+      (m_dirty_ways_q == (m_dirty_write_q ? L2Ways'(1) << m_way_q : '0)));
   retry_only_xreq_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_valid_q && m_retry_q |-> m_src_q == L2_SRC_XREQ);

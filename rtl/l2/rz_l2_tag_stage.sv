@@ -110,6 +110,7 @@ module rz_l2_tag_stage
     output l2_src_e                d_src_o,
     output logic                   d_retry_o,
     output l2_req_t                d_req_o,
+    output l2_req_t                d_decide_req_o,
     output logic     [ L2SetW-1:0] d_set_o,
     output logic                   d_uses_set_o,
     output logic                   d_legal_o,
@@ -126,6 +127,7 @@ module rz_l2_tag_stage
     output logic     [ L2WayW-1:0] d_way_o,
     output logic                   d_err_o,
     output logic                   d_install_o,
+    output logic                   d_data_read_o,
     output logic                   d_merged_o
 );
 
@@ -184,6 +186,13 @@ module rz_l2_tag_stage
   l2_src_e                d_src_q;
   logic                   d_retry_q;
   l2_req_t                d_req_q;
+  rz_xreq_kind_e          d_decide_kind_q;
+  logic     [    AddrW-1:0] d_decide_addr_q;
+  logic     [LineBytes-1:0] d_decide_mask_q;
+  rz_amo_e                d_decide_amo_q;
+  logic                   d_decide_size64_q;
+  rz_order_e              d_decide_order_q;
+  rz_scope_e              d_decide_scope_q;
   logic     [ L2SetW-1:0] d_set_q;
   logic                   d_uses_set_q;
   logic                   d_writer_q;
@@ -203,6 +212,7 @@ module rz_l2_tag_stage
   logic                   d_err_q;
   logic                   d_install_q;
   logic                   d_install_merge_q;
+  logic                   d_data_read_q;
 
   // Tag stage register
   logic                   t_valid_q;
@@ -360,8 +370,11 @@ module rz_l2_tag_stage
     if (update_touch_i && (d_set_q == t_set)) t_plru = update_plru_i;
   end
 
+  logic t_cam_hit;
+
   assign cam_alloc_here = alloc_i && (d_req_q.addr[AddrW-1:OffsetW] == t_line);
   assign cam_freed = replay_free_i && (d_mshr_q == cam_index_i);
+  assign t_cam_hit = (t_src_q == L2_SRC_XREQ) && ((cam_hit_i && !cam_freed) || cam_alloc_here);
 
   // D stage register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,6 +401,7 @@ module rz_l2_tag_stage
       d_err_q           <= 1'b0;
       d_install_q       <= 1'b0;
       d_install_merge_q <= 1'b0;
+      d_data_read_q     <= 1'b0;
     end else begin
       d_valid_q <= t_advance;
       d_src_q <= t_src_q;
@@ -401,7 +415,7 @@ module rz_l2_tag_stage
       d_tags_bypass_q <= tags_bypass;
       d_dirty_bypass_q <= dirty_bypass;
       d_legal_q <= t_legal;
-      d_cam_hit_q <= (t_src_q == L2_SRC_XREQ) && ((cam_hit_i && !cam_freed) || cam_alloc_here);
+      d_cam_hit_q <= t_cam_hit;
       d_cam_index_q <= cam_alloc_here ? alloc_index_i : cam_index_i;
       d_lines_q <= t_lines;
       d_plru_q <= t_plru;
@@ -411,11 +425,43 @@ module rz_l2_tag_stage
       d_err_q <= t_err_q;
       d_install_q <= t_advance && t_install_q;
       d_install_merge_q <= t_install_merge_q;
+      // Data array read in D, made here so that its sub-bank select and the
+      // retire buffer's pick start at one flop of their own
+      d_data_read_q <= t_advance && t_uses_set && !t_retry && !t_cam_hit && !t_install_q;
     end
   end
 
+  // The decision in D has a copy of the fields it reads, so that the tag
+  // compare does not wait for the buffer tree of d_req_q, whose address
+  // reaches every MSHR. Yosys merges equal flops, so both registers are kept.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (t_advance) d_req_q <= t_req_q;
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (t_advance) begin
+      d_decide_kind_q   <= t_req_q.kind;
+      d_decide_addr_q   <= t_req_q.addr;
+      d_decide_mask_q   <= t_req_q.mask;
+      d_decide_amo_q    <= t_req_q.amo;
+      d_decide_size64_q <= t_req_q.size64;
+      d_decide_order_q  <= t_req_q.order;
+      d_decide_scope_q  <= t_req_q.scope;
+    end
+  end
+
+  // The fields the decision does not read are tied off
+  always_comb begin
+    d_decide_req_o        = '0;
+    d_decide_req_o.kind   = d_decide_kind_q;
+    d_decide_req_o.addr   = d_decide_addr_q;
+    d_decide_req_o.mask   = d_decide_mask_q;
+    d_decide_req_o.amo    = d_decide_amo_q;
+    d_decide_req_o.size64 = d_decide_size64_q;
+    d_decide_req_o.order  = d_decide_order_q;
+    d_decide_req_o.scope  = d_decide_scope_q;
   end
 
   // The fill line is read once, as the install leaves T
@@ -455,6 +501,7 @@ module rz_l2_tag_stage
   assign d_way_o = d_way_q;
   assign d_err_o = d_err_q;
   assign d_install_o = d_install_q;
+  assign d_data_read_o = d_data_read_q;
   assign d_merged_o = d_install_merge_q;
 
 `ifndef SYNTHESIS
