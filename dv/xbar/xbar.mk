@@ -4,7 +4,7 @@ XBAR_DIR := $(CURDIR)/build/xbar
 XBAR_BUILDS := 2x1x1 4x2x4 16x8x1
 XBAR_TESTS := random reserved throughput latency reset credit_send
 XBAR_SEED := 7
-XBAR_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_fifo.sv rtl/common/rz_rr_arb.sv \
+XBAR_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_rr_arb.sv \
   $(shell cat $(CURDIR)/rtl/xbar/rz_xbar.f))
 XBAR_TB := $(CURDIR)/dv/xbar/rz_xbar_tb.sv
 XBAR_TB += $(CURDIR)/dv/formal/rz_xbar_props.sv

@@ -41,18 +41,18 @@ module rz_xbar_xpoint #(
   logic              normal_room;
   logic [LevelW-1:0] level_normal;
 
-  rz_fifo #(
+  rz_xbar_fifo #(
       .data_t(normal_t),
       .Depth (Depth)
   ) u_normal (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(push_normal_i),
-      .push_ready_o(normal_room),
+      .push_i      (push_normal_i),
+      .room_o      (normal_room),
       .push_data_i (push_normal_flit_i),
-      .pop_valid_o (head_normal_valid_o),
-      .pop_ready_i (pop_normal_i),
-      .pop_data_o  (head_normal_o),
+      .head_valid_o(head_normal_valid_o),
+      .pop_i       (pop_normal_i),
+      .head_o      (head_normal_o),
       .count_o     (level_normal)
   );
 
@@ -61,31 +61,43 @@ module rz_xbar_xpoint #(
   logic [ReservedLevelW-1:0] level_reserved;
 
   if (ReservedPayload) begin : g_reserved_payload
-    rz_fifo #(
+    rz_xbar_fifo #(
         .data_t(reserved_t),
         .Depth (ReservedDepth)
     ) u_reserved (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(push_reserved_i),
-        .push_ready_o(reserved_room),
+        .push_i      (push_reserved_i),
+        .room_o      (reserved_room),
         .push_data_i (push_reserved_flit_i),
-        .pop_valid_o (head_reserved_valid_o),
-        .pop_ready_i (pop_reserved_i),
-        .pop_data_o  (head_reserved_o),
+        .head_valid_o(head_reserved_valid_o),
+        .pop_i       (pop_reserved_i),
+        .head_o      (head_reserved_o),
         .count_o     (level_reserved)
     );
   end else begin : g_reserved_bare
     logic [ReservedLevelW-1:0] count_q;
+    logic [ReservedLevelW-1:0] count_d;
+    logic                      nonempty_q;
+
+    always_comb begin
+      count_d = count_q;
+      if (push_reserved_i && !pop_reserved_i) count_d = count_q + 1'b1;
+      else if (pop_reserved_i && !push_reserved_i) count_d = count_q - 1'b1;
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) count_q <= '0;
-      else if (push_reserved_i && !pop_reserved_i) count_q <= count_q + 1'b1;
-      else if (pop_reserved_i && !push_reserved_i) count_q <= count_q - 1'b1;
+      if (!rst_ni) begin
+        count_q    <= '0;
+        nonempty_q <= 1'b0;
+      end else begin
+        count_q    <= count_d;
+        nonempty_q <= (count_d != '0);
+      end
     end
 
     assign reserved_room         = (count_q != ReservedLevelW'(ReservedDepth));
-    assign head_reserved_valid_o = (count_q != '0);
+    assign head_reserved_valid_o = nonempty_q;
     assign head_reserved_o       = '0;
     assign level_reserved        = count_q;
   end
