@@ -379,7 +379,7 @@ first step to its answer, because the detector may park any fence.
 Crossbar
 --------
 
-Every (CU, bank) pair has a crosspoint at the bank side with an ``rz_fifo`` of
+Every (CU, bank) pair has a crosspoint at the bank side with a FIFO of
 ``xbar_depth`` entries for the normal lane and one of ``XreqReservedDepth``
 (two) entries for the reserved lane. Every (bank, CU) pair has a crosspoint
 at the L1 side with ``xbar_depth`` normal entries and a one-entry reserved
@@ -399,6 +399,17 @@ without a credit is caught, and that the flits a lane has taken and not yet
 returned are exactly the flits it holds plus the pulse going out, never more
 than the lane's slots.
 
+The crosspoint FIFO (``rz_xbar_fifo``) keeps a valid bit per entry, and
+every entry whose bit is clear loads the flit on its lane's wires in every
+cycle, whether or not anything is sent. An entry's write enable is then its
+own valid flop, and a push only sets the valid bit at the write pointer and
+moves the pointer, so the sender's valid drives a handful of flops instead
+of the enables of every stored bit. This is safe because a sender spends a
+credit on every flit, so a push never lands on a full entry. The cost is
+switching power, because the free entries of every crosspoint toggle with
+every flit on their wires, sent to them or not. The head valid that the
+arbiters read is a flop of its own, next to the valid bits.
+
 A crosspoint keeps only the fields its lane carries. The crossbar fills in
 ``cu`` and ``bank`` itself, so no buffer holds them. A normal request entry
 keeps every other field, because a write needs its line and mask and an
@@ -408,9 +419,9 @@ head is rebuilt with the other fields zero. A normal response entry keeps
 ``kind``, ``id``, ``data``, ``err`` and ``inval``. The reserved response slot
 is only a valid bit, because a drain command carries nothing but its kind.
 Assertions at every push check that the slot keeps every field the sender
-set. The table counts payload bits only. Valid bits, FIFO counters, the
+set. The table counts payload bits only. Valid bits, FIFO pointers, the
 pulse flops, the offer registers and the output registers come on top, and
-the whole crossbar holds 323,240 flops at 16x8 (counted with Yosys ``stat``
+the whole crossbar holds 323,112 flops at 16x8 (counted with Yosys ``stat``
 on one bank column and one CU row).
 
 .. list-table::
@@ -460,9 +471,9 @@ order. Each part compares the senders' bank or CU field with its own index
 and decodes the lane into one push bit per crosspoint and lane, right next to
 the crosspoints it enables. The index is an input, not a parameter, so all
 columns are one module and all rows another. The inputs are driven from flops
-of the L1s and the banks, so the decode and the write enables in a part are
-the only logic behind them, and a part gets the crossbar's whole share of the
-cycle for both. No path runs from an input of the crossbar to an output in
+of the L1s and the banks, so the decode and the valid bits of the FIFO
+entries in a part are the only logic behind them, and a part gets the
+crossbar's whole share of the cycle for both. No path runs from an input of the crossbar to an output in
 one cycle (checked with Yosys on the 2x1 and 4x2 builds, by following every
 output back through gates to the flops).
 
@@ -478,8 +489,8 @@ output back through gates to the flops).
    * - ``push_valid_i``, ``push_lane_i`` of both parts, ``push_bank_i`` of a
        column, ``push_cu_i`` of a row
      - glue to part
-     - wire from the crossbar's input, into the send decode and the write
-       enables of the crosspoints
+     - wire from the crossbar's input, into the send decode and the valid
+       bits and pointers of the crosspoint FIFOs
    * - ``push_flit_i`` of both parts
      - glue to part
      - wire from the crossbar's input, into the crosspoint storage

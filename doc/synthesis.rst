@@ -100,7 +100,7 @@ other units run OpenROAD under 4 GB. A unit gets 50 minutes of tool time
 Crossbar by parts
 ~~~~~~~~~~~~~~~~~
 
-At 16x8 ``rz_xbar`` maps to about 1.5 million cells, most of them in the
+At 16x8 ``rz_xbar`` maps to about 1.4 million cells, most of them in the
 crosspoint buffers. One OpenROAD run of the crossbar as it was before its
 second reserved request entry (1.16 million cells) stopped at 4.2 GB while
 it buffered the ports, and at the rate measured on the memory port its
@@ -142,8 +142,8 @@ port, as a column's ``push_valid_i`` is to ``cu_req_valid_i`` and its
 ``push_flit_i`` to ``cu_req_i``, or tied to a constant, as a column's
 ``bank_index_i`` is to its bank number. Such a part port takes the class of
 the crossbar port, and its whole budget is checked in the part's run, so a
-column has the crossbar's 65% of the cycle for its send decode and the write
-enables behind it. The wire through the glue is then the wire between two
+column has the crossbar's 65% of the cycle for its send decode and the FIFO
+valid bits behind it. The wire through the glue is then the wire between two
 units, for which the rule keeps a tenth of the cycle. The glue's run sets a
 false path from every crossbar port to the part pins on its net (and from
 part pins to the ports they drive) rather than check that wire against a
@@ -484,8 +484,8 @@ Yosys maps the units to these cells, each part counted once per instance:
      - 47,972
    * - ``rz_xbar``
      - 112
-     - ``rz_xbar_req_bank`` 8 x 139,799, ``rz_xbar_rsp_cu`` 16 x 21,809
-     - 1,467,448
+     - ``rz_xbar_req_bank`` 8 x 139,415, ``rz_xbar_rsp_cu`` 16 x 17,593
+     - 1,396,920
    * - ``rz_l2_bank``
      - 6,819
      - ``rz_scope_detector`` 84,419, ``rz_l2_data`` 51,181, ``rz_l2_mshr``
@@ -562,13 +562,13 @@ of every flop port of the runs above.
        delay, about 170 ps of wire buffers across the column and the decode.
        The reserved FIFO's push then drives a buffer tree to the write select
        of each entry, and each select a second tree to the 619 hold muxes of
-       its entry, 14 buffers and about 1,160 ps in all. A fix that takes the
-       push out of the enable tree lets every free entry of a crosspoint
-       load the incoming flit in every cycle, with the enables taken from the
-       FIFO's own count and pointers, so that a push only moves the write
-       pointer and the count. A sender spends a credit, so a push never lands
-       on an entry that is full at the start of the cycle (the crosspoint's
-       ``push_*_room_a`` assertions), and the ports would stay cycle-exact.
+       its entry, 14 buffers and about 1,160 ps in all. The crosspoint FIFO
+       (``rz_xbar_fifo``) now takes the push out of the enable tree. Every
+       free entry loads the incoming flit in every cycle, with its enable
+       taken from its own valid flop, and a push only sets that valid bit and
+       moves the write pointer. A sender spends a credit, so a push never
+       lands on a full entry (the crosspoint's ``push_*_room_a``
+       assertions), and the ports stay cycle-exact.
 
 The port groups of the memory port, the control block and the bank all
 meet their budgets. The tightest are the control block's ``apb_req_i`` at
