@@ -510,7 +510,11 @@ misses by 58.0 ps, with 734 failing endpoints where it had 6,762, on the path
 from a sender's valid through the send decode to the reserved entries it
 enables (see Paths between units). Its worst path between its own flops,
 from a normal FIFO's count through the arbiters to the offer register, misses
-by 13.0 ps.
+by 13.0 ps. These timing figures of the row and the column were measured
+before the crosspoint FIFO (``rz_xbar_fifo``) took the push out of the write
+enables and gave the arbiters a registered head valid in place of the count,
+and they have not been measured since. Only the Yosys cell counts above are
+from the current RTL.
 
 The L1's run was stopped for lack of time while Yosys still mapped its
 write-combining buffer (``rz_l1_wcb``, 10 minutes in), so the L1 has no
