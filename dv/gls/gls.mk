@@ -3,14 +3,11 @@
 GLS_CU ?= 2
 GLS_BANKS ?= 1
 GLS_ENTRIES ?= 64
-GLS_TEST ?= rand_small_s1
-# Parts kept as RTL in the netlist (rz_l1_wcb, rz_l2_data), for the
-# Verilator test only
-GLS_RTL_PARTS ?=
-# A lock file taken by the synthesis of the L2 data array, and a command put
-# in front of the Verilator build, such as a memory cap
+GLS_TEST ?= latency
+# A lock file that the synthesis of the L2 data array waits for, and the
+# command put in front of the simulator builds and runs, a memory cap
 GLS_BIG_LOCK ?=
-GLS_WRAP ?=
+GLS_WRAP ?= choom -n 1000 -- $(CURDIR)/syn/memcap.sh 12
 
 GLS_BUILD := $(GLS_CU)x$(GLS_BANKS)x$(GLS_ENTRIES)
 GLS_CONFIG := $(GLS_CU)x$(GLS_BANKS)
@@ -19,49 +16,81 @@ GLS_DIR := $(BUILD)/gls/$(GLS_BUILD)
 GLS_NETLIST := $(GLS_DIR)/netlist.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
-GLS_MODELS = rtl/common/rz_ram_sp.sv rtl/common/rz_ram_1r1w.sv $(GLS_DIR)/rams.sv
-GLS_RTL_rz_l1_wcb := rtl/l1/rz_l1_pkg.sv rtl/l1/rz_l1_wcb.sv dv/gls/rz_gls_wcb.sv
-GLS_RTL_rz_l2_data := rtl/l2/rz_l2_pkg.sv rtl/l2/rz_l2_retire.sv rtl/l2/rz_l2_data.sv
-GLS_RTL = $(foreach part,$(GLS_RTL_PARTS),$(GLS_RTL_$(part)))
+GLS_MODELS = dv/gls/rz_gls_rams.v $(GLS_DIR)/rams.v
 
-.PHONY: gls-netlist gls-reset gls-test gls-ctrl-reset
+.PHONY: gls-netlist gls-reset gls-reset-x gls-test gls-test-run gls-ctrl-reset
 
 gls-netlist: $(GLS_NETLIST)
 
 $(GLS_NETLIST): $(TB_RTL_DEPS) dv/gls/rz_gls_build.sv dv/gls/synth.sh syn/flow.sh syn/memcap.sh
 	@mkdir -p $(GLS_DIR)
-	@GLS_BIG_LOCK=$(GLS_BIG_LOCK) GLS_RTL_PARTS="$(GLS_RTL_PARTS)" dv/gls/synth.sh $(GLS_CU) $(GLS_BANKS) $(GLS_ENTRIES) $(GLS_DIR) > $(GLS_DIR)/synth.out 2>&1 \
+	@GLS_BIG_LOCK=$(GLS_BIG_LOCK) dv/gls/synth.sh $(GLS_CU) $(GLS_BANKS) $(GLS_ENTRIES) $(GLS_DIR) > $(GLS_DIR)/synth.out 2>&1 \
 	  || { echo "FAIL gls synthesis (see $(GLS_DIR)/synth.out)"; exit 1; }
 	@cat $(GLS_DIR)/cells.txt
 
 # Every control output must be known from reset on, although every flop starts unknown
 gls-reset: $(GLS_NETLIST)
-	@if [ -s $(GLS_DIR)/rtl_parts.txt ]; then \
-	  echo "FAIL gls-reset $(GLS_BUILD): the netlist keeps $$(cat $(GLS_DIR)/rtl_parts.txt) as RTL, which Icarus cannot read"; \
-	  exit 1; fi
-	@iverilog -g2012 -DSYNTHESIS -DGLS_NUM_CU=$(GLS_CU) -DGLS_NUM_PORTS=$(GLS_PORTS) \
+	@$(GLS_WRAP) iverilog -g2012 -gno-specify -DGLS_NUM_CU=$(GLS_CU) -DGLS_NUM_PORTS=$(GLS_PORTS) \
 	  -o $(GLS_DIR)/reset.vvp -s rz_gls_reset_tb $(GLS_MODELS) $(GLS_CELLS) \
 	  $(GLS_NETLIST) dv/gls/rz_gls_reset_tb.sv > $(GLS_DIR)/reset_build.log 2>&1 \
 	  || { echo "FAIL gls-reset build (see $(GLS_DIR)/reset_build.log)"; exit 1; }
-	@vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; \
+	@$(GLS_WRAP) vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; \
 	  grep -E '^ERROR' $(GLS_DIR)/reset.log | head -5; \
 	  grep -q '^GLS RESET PASSED' $(GLS_DIR)/reset.log \
 	  && echo "PASS gls-reset $(GLS_BUILD) ($$(grep -o '[0-9]* checks' $(GLS_DIR)/reset.log))" \
 	  || { echo "FAIL gls-reset $(GLS_BUILD) (see $(GLS_DIR)/reset.log)"; exit 1; }
 
-# The testbench sees the netlist through dv/gls/rz_gls_scc.sv in place of rz_scc
-$(GLS_DIR)/tb/$(GLS_CONFIG)/Vrz_tb_top: $(GLS_NETLIST) $(TB_SV_DEPS) dv/gls/rz_gls_scc.sv \
-    $(TB_BUILD)/$(GLS_CONFIG)/rz_ref.o $(TB_BUILD)/$(GLS_CONFIG)/rz_tb_regs.o
+# A copy of the bench with irq_o forced to X must fail, which shows that the
+# check sees an X
+gls-reset-x: $(GLS_NETLIST)
+	@mkdir -p $(GLS_DIR)/reset_x
+	@sed 's/^  always #5 clk = !clk;/&\n  initial force irq = 1'"'"'bx;/' dv/gls/rz_gls_reset_tb.sv > $(GLS_DIR)/reset_x/rz_gls_reset_tb.sv
+	@grep -q 'force irq' $(GLS_DIR)/reset_x/rz_gls_reset_tb.sv || { echo "FAIL gls-reset-x: no force in the copy"; exit 1; }
+	@$(GLS_WRAP) iverilog -g2012 -gno-specify -DGLS_NUM_CU=$(GLS_CU) -DGLS_NUM_PORTS=$(GLS_PORTS) \
+	  -o $(GLS_DIR)/reset_x/reset.vvp -s rz_gls_reset_tb $(GLS_MODELS) $(GLS_CELLS) \
+	  $(GLS_NETLIST) $(GLS_DIR)/reset_x/rz_gls_reset_tb.sv > $(GLS_DIR)/reset_x/build.log 2>&1 \
+	  || { echo "FAIL gls-reset-x build (see $(GLS_DIR)/reset_x/build.log)"; exit 1; }
+	@$(GLS_WRAP) vvp -n $(GLS_DIR)/reset_x/reset.vvp > $(GLS_DIR)/reset_x/reset.log 2>&1; \
+	  grep -E '^ERROR' $(GLS_DIR)/reset_x/reset.log | head -2; \
+	  grep -q '^GLS RESET FAILED' $(GLS_DIR)/reset_x/reset.log \
+	  && echo "PASS gls-reset-x $(GLS_BUILD): the forced X was reported ($$(grep -o '[0-9]* of [0-9]* checks' $(GLS_DIR)/reset_x/reset.log))" \
+	  || { echo "FAIL gls-reset-x $(GLS_BUILD): the forced X was not reported (see $(GLS_DIR)/reset_x/reset.log)"; exit 1; }
+
+# Verilator cannot take the whole netlist in one run under 12 GB, so each
+# part becomes a library of its own (--lib-create), as --hierarchical would
+# do, and the testbench is built around the glue and the parts' wrappers.
+# The cells are the Liberty functions written by Yosys.
+GLS_PARTS = $(shell awk '{ print $$1 }' $(GLS_DIR)/parts.txt 2>/dev/null)
+GLS_LIB_DIR = $(GLS_DIR)/lib
+GLS_TB_DIR = $(GLS_DIR)/tb/$(GLS_CONFIG)
+
+$(GLS_LIB_DIR)/%/done: $(GLS_NETLIST) dv/gls/rz_gls_rams.v
+	@rm -rf $(@D); mkdir -p $(@D)
+	@$(GLS_WRAP) $(TB_VERILATOR) --cc --build --build-jobs 1 $(VERILATOR_BUILD) \
+	  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+	  --lib-create $* --top-module $* --Mdir $(@D) $(GLS_MODELS) $(GLS_DIR)/cell_functions.v \
+	  $(GLS_DIR)/part_$*.v > $(@D)/build.log 2>&1 \
+	  || { echo "FAIL gls-test build of $* (see $(@D)/build.log)"; exit 1; }
+	@touch $@
+
+$(GLS_TB_DIR)/Vrz_tb_top: $(foreach part,$(GLS_PARTS),$(GLS_LIB_DIR)/$(part)/done) $(TB_SV_DEPS) \
+    dv/gls/rz_gls_scc.sv $(TB_BUILD)/$(GLS_CONFIG)/rz_ref.o $(TB_BUILD)/$(GLS_CONFIG)/rz_tb_regs.o
 	@mkdir -p $(@D)
 	+@$(GLS_WRAP) $(TB_VERILATOR) --binary --timing --assert $(VERILATOR_BUILD) \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	  +define+TB_NUM_CU=$(GLS_CU) +define+TB_NUM_BANKS=$(GLS_BANKS) +define+TB_DET_ENTRIES=$(GLS_ENTRIES) \
-	  --output-groups 16 +incdir+dv/tb rtl/common/rz_pkg.sv $(GLS_RTL) $(GLS_MODELS) $(GLS_CELLS) \
-	  $(GLS_NETLIST) dv/gls/rz_gls_scc.sv -f dv/tb/rz_tb.f --top-module rz_tb_top \
-	  --Mdir $(@D)/obj -o $@ $(TB_BUILD)/$(GLS_CONFIG)/rz_ref.o $(TB_BUILD)/$(GLS_CONFIG)/rz_tb_regs.o \
+	  --output-groups 8 +incdir+dv/tb rtl/common/rz_pkg.sv $(GLS_MODELS) $(GLS_DIR)/cell_functions.v \
+	  $(foreach part,$(GLS_PARTS),$(GLS_LIB_DIR)/$(part)/$(part).sv) $(GLS_DIR)/glue.v \
+	  dv/gls/rz_gls_scc.sv -f dv/tb/rz_tb.f --top-module rz_tb_top --Mdir $(@D)/obj -o $@ \
+	  $(TB_BUILD)/$(GLS_CONFIG)/rz_ref.o $(TB_BUILD)/$(GLS_CONFIG)/rz_tb_regs.o \
+	  $(foreach part,$(GLS_PARTS),$(GLS_LIB_DIR)/$(part)/lib$(part).a) \
 	  > $(@D)/build.log 2>&1 || { echo "FAIL gls-test build (see $(@D)/build.log)"; exit 1; }
 
-gls-test: $(GLS_DIR)/tb/$(GLS_CONFIG)/Vrz_tb_top
+# The list of parts comes from the netlist build, so it is read in a second make
+gls-test: $(GLS_NETLIST)
+	+@$(MAKE) --no-print-directory gls-test-run
+
+gls-test-run: $(GLS_TB_DIR)/Vrz_tb_top
 	@bash dv/tb/run_tests.sh $(TB_LIST) $(GLS_DIR)/tb $(GLS_CONFIG) $(GLS_TEST)
 
 # The same check on the routed rz_ctrl of make pnr, with every output
