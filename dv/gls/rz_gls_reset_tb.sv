@@ -41,7 +41,9 @@ module rz_gls_reset_tb;
   task check_known(input integer when);
     begin
       checks = checks + 1;
-      if ($isunknown({cu_req_ready, cu_rsp_valid, axi_control, apb_control, irq})) begin
+      // Icarus's $isunknown reports some known concatenations of nets as
+      // unknown, so we look for an X or Z through the reduction instead.
+      if (^{cu_req_ready, cu_rsp_valid, axi_control, apb_control, irq} === 1'bx) begin
         errors = errors + 1;
         $display("ERROR cycle %0d after reset: cu_req_ready %b cu_rsp_valid %b axi %b pready,pslverr %b irq %b",
                  when, cu_req_ready, cu_rsp_valid, axi_control, apb_control, irq);
