@@ -162,17 +162,35 @@ we have not generated).
 Netlist simulation
 ------------------
 
-We check the synthesized netlist of the small build 2x1x64 (2 CUs, 1 bank,
-64 detector entries) in two ways. ``make gls-reset`` starts the netlist from
-unknown state in Icarus with the platform's cell models (``*RVT*.v`` and
-``empty.v``), holds reset for 8 cycles with every input idle and known, and
-checks on the last reset cycle and on each of the 32 cycles after it that
-every control output is known: ``cu_req_ready_o``, ``cu_rsp_valid_o``, the
-AXI ``aw_valid``, ``w_valid``, ``b_ready``, ``ar_valid`` and ``r_ready``,
-APB ``pready`` and ``pslverr``, and ``irq_o``. ``make gls-test`` builds the
-top-level testbench of ``dv/tb`` in Verilator with the netlist in place of
-``rz_scc`` and runs one test of ``dv/tb/tests.txt`` (``GLS_TEST``, by
-default ``rand_small_s1``) against the reference model.
+We simulate the synthesized netlist of the small build 2x1x64 (2 CUs, 1
+bank, 64 detector entries) in two ways. ``make gls-reset`` starts the
+netlist from unknown state in Icarus and checks that every control output
+is known once reset has been applied. ``make gls-test`` runs one test of the
+top-level testbench on the netlist in Verilator, against the reference
+model. Neither target is part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make gls-netlist``
+     - synthesizes ``build/gls/2x1x64/netlist.v``
+   * - ``make gls-reset``
+     - reset check from X in Icarus with the platform's cell models
+   * - ``make gls-reset-x``
+     - the same check in a copy of the bench that forces ``irq_o`` to X,
+       which must report the X
+   * - ``make gls-test``
+     - one test of ``dv/tb/tests.txt`` (``GLS_TEST``, by default
+       ``latency``) on the netlist in Verilator
+   * - ``make gls-ctrl-reset``
+     - the reset check on the routed ``rz_ctrl`` of ``make pnr``
+
+The simulator builds and the Icarus runs are put behind ``GLS_WRAP``, by
+default a 12 GB cap (``syn/memcap.sh``) with the process marked as the
+first one the kernel stops when the machine runs out of memory, so that a
+netlist simulation does not take down a layout run.
 
 Synthesis
 ~~~~~~~~~
@@ -180,16 +198,11 @@ Synthesis
 ``dv/gls/synth.sh`` synthesizes ``rz_gls_build``, a copy of the top with its
 array ports packed so that the netlist's flat ports have a known bit order
 (element *i* at ``[i*W +: W]``). ``dv/gls/rz_gls_scc.sv`` stands in for
-``rz_scc`` in the testbench and connects the two. RAMs over 4,096 bits are
-black boxes, as in synthesis, and are simulated with the RTL wrappers
-``rz_ram_sp`` and ``rz_ram_1r1w``, which behave like the platform's fakeram.
-
-The whole build does not fit in one Yosys run. A first run kept the
-hierarchy and was killed at 8.5 GB after 17 minutes, still in
-``memory_map``. So the netlist is built by parts, like ``make synth``: each
-large module is mapped in a Yosys run of its own, from its first instance,
-and the rest (the glue) is flattened around the parts. Every part but two
-finished under 4 GB:
+``rz_scc`` in the testbench and connects the two. The whole build does not
+fit in one Yosys run, so the netlist is built by parts, with the same parts,
+libraries and ABC script as ``make synth`` (``syn/flow.sh``). Each part is
+mapped in a Yosys run of its own, from its first instance, and the rest (the
+glue) is flattened around the parts. The netlist holds no RTL.
 
 .. list-table::
    :header-rows: 1
@@ -197,105 +210,182 @@ finished under 4 GB:
    * - Part
      - Instances
      - Cells
+   * - ``rz_l2_data``
+     - 1
+     - 50,294
    * - ``rz_l1_miss``
      - 2
-     - 43,166
-   * - ``rz_l1_issue``
-     - 2
-     - 25,339
-   * - ``rz_l1_front``
-     - 2
-     - 9,226
-   * - ``rz_l1_respond``
-     - 2
-     - 5,471
-   * - ``rz_l1_array``
-     - 2
-     - 3,908
-   * - ``rz_l1_sequencer``
-     - 2
-     - 2,994
-   * - ``rz_l1_fill``
-     - 2
-     - 1,744
-   * - ``rz_l1_drain``
-     - 2
-     - 36
-   * - ``rz_l2_tags``
-     - 1
-     - 46,858
-   * - ``rz_l2_rsp_queue``
-     - 1
-     - 38,117
+     - 47,492
    * - ``rz_l2_mshr``
      - 1
-     - 28,291
+     - 47,370
+   * - ``rz_l2_tags``
+     - 1
+     - 46,875
+   * - ``rz_l1_wcb``
+     - 2
+     - 45,316
+   * - ``rz_l1_array``
+     - 2
+     - 38,918
+   * - ``rz_mem_port``
+     - 1
+     - 38,481
+   * - ``rz_l2_rsp_queue``
+     - 1
+     - 36,920
+   * - ``rz_l1_issue``
+     - 2
+     - 28,890
+   * - ``rz_xbar``
+     - 1
+     - 27,469
    * - ``rz_scope_detector``
      - 1
-     - 17,256
+     - 22,332
    * - ``rz_l2_exec_stage``
      - 1
-     - 14,245
+     - 19,197
+   * - ``rz_l1_front``
+     - 2
+     - 17,105
    * - ``rz_l2_wb_queue``
      - 1
-     - 10,433
-   * - ``rz_l2_row_stage``
-     - 1
-     - 10,111
+     - 13,505
    * - ``rz_l2_tag_stage``
      - 1
-     - 9,741
-   * - ``rz_l2_decide``
+     - 10,923
+   * - ``rz_l2_row_stage``
      - 1
-     - 5,286
-   * - ``rz_l2_walk``
+     - 10,110
+   * - 10 smaller parts
+     - 1 or 2
+     - 7,729 down to 36
+   * - glue
      - 1
-     - 4,054
-   * - ``rz_l2_walk_turn``
-     - 1
-     - 275
+     - 8,435
 
-The L1's write combining buffer (``rz_l1_wcb``, 43,585 cells) took 57
-minutes and 3.3 GB, most of it in Yosys's ``opt_expr`` and ``opt_clean``.
-The L2 data array (``rz_l2_data``) was not mapped: its write-retire buffer
-needs over 4 GB, so its run waits for the lock for big runs
-(``GLS_BIG_LOCK``), which we did not get in time. ``GLS_RTL_PARTS`` keeps
-named parts as RTL in the netlist, for the Verilator test only
-(``dv/gls/rz_gls_wcb.sv`` packs the buffer's entry view to match the flat
-ports). With ``GLS_RTL_PARTS="rz_l1_wcb rz_l2_data"`` the netlist has
-382,776 cells, and with ``GLS_RTL_PARTS=rz_l2_data`` 469,946 cells (both
-from ``make gls-netlist``).
+The whole netlist has 723,323 cells, each part counted once per instance.
+Every part took under 100 s and 0.6 GB in Yosys except the L1's write
+combining buffer (``rz_l1_wcb``), which took 34 minutes and 3.4 GB, most of
+it in ``opt_expr`` and ``opt_clean``. The L2 data array, write-retire buffer
+included, took 90 s and 0.4 GB, so here it runs without the lock for big runs unless
+``GLS_BIG_LOCK`` names one.
+
+Yosys warns that the read multiplexers of the L1 issue queues' FIFOs
+(``u_normal`` and ``u_drain``) have undriven inputs. These are the rows past
+the FIFO's depth, which ``memory_map`` leaves open for a depth that is not
+a power of two, and ``setundef -zero`` ties them low. The RTL never reads
+those rows.
+
+RAM models
+~~~~~~~~~~
+
+Every RAM over 4,096 bits is a black box in the netlist, as in ``make
+synth``, named ``rz_gls_ram_<n>`` (27 of them in this build). The models are
+our own, in plain Verilog, in ``dv/gls/rz_gls_rams.v``:
+``rz_gls_ram_sp_model`` behaves like ``rz_ram_sp`` and
+``rz_gls_ram_1r1w_model`` like ``rz_ram_1r1w``. Both read through a
+register, a write leaves the single-port RAM's read data unchanged, and a
+read of the address being written in the same cycle returns the old
+contents. ``dv/gls/synth.sh`` writes ``rams.v`` next to the netlist, with
+one module per black box that sets the model's depth and width.
+
+An access with an unknown strobe or address spoils what it could have
+touched: a possible read makes the read data unknown, and a possible write
+makes the addressed word unknown, or every word for an unknown address.
+Without this, an unknown enable would look like an idle cycle in Icarus and
+an X in reset could go unseen. Verilator has no X, so there the models
+behave like the RTL.
+
+Reset check
+~~~~~~~~~~~
+
+``dv/gls/rz_gls_reset_tb.sv`` runs in Icarus with the platform's cell
+models (``*RVT*.v`` and ``empty.v`` of ``platforms/asap7/verilog/stdcell``,
+``-gno-specify``). Every flop and RAM starts unknown. Reset is held for 8
+cycles with every input idle and known, and on the last reset cycle and on
+each of the 32 cycles after it the bench checks that these outputs are 0 or
+1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Bits in 2x1x64
+   * - ``cu_req_ready_o``, ``cu_rsp_valid_o``
+     - 2 each
+   * - AXI ``aw_valid``, ``w_valid``, ``b_ready``, ``ar_valid``, ``r_ready``
+     - 1 each
+   * - APB ``pready``, ``pslverr``
+     - 1 each
+   * - ``irq_o``
+     - 1
+
+It passes only with all 33 checks made and none failed. A check looks for
+an X or Z through the XOR reduction of the outputs, because Icarus 13's
+``$isunknown`` reports some known concatenations of nets as unknown.
+``make gls-reset-x`` builds a copy of the bench with ``initial force irq =
+1'bx`` and passes only when that copy reports the X. Icarus prints three
+``sorry`` lines for ``ifnone`` paths in the flop models' specify blocks,
+which ``-gno-specify`` leaves out anyway.
+
+Test on the netlist
+~~~~~~~~~~~~~~~~~~~
+
+The netlist is too large for one Verilator run under 12 GB. An earlier
+build of 382,776 cells with the platform's cell models was killed at its
+8 GB cap. With the cells as Yosys writes them from their Liberty functions
+(``cell_functions.v``, made by ``dv/gls/synth.sh``), Verilator's lint of
+the 50,294-cell data array alone took 180 s and 1.5 GB, about 30 kB per
+cell, which puts the whole netlist well over 12 GB. A netlist flattened by
+Yosys is larger still: the data array alone flattened to 476,734
+assignments, in 255 s and 1.5 GB.
+
+So ``make gls-test`` builds each part as a library of its own
+(``--lib-create``, the mechanism behind ``--hierarchical``), two at a
+time, and then builds the testbench around the glue and the parts'
+wrappers, with ``rz_tb_top`` unchanged. A part's library took at most
+1.5 GB. The MSHR monitor of ``rz_tb_miss_mon.sv`` binds to the wrapper of
+``rz_l2_mshr``, while the bank monitor has no ``rz_l2_bank`` to bind to in
+the netlist, so its checks do not run on the netlist.
 
 Results
 ~~~~~~~
-
-Neither check of the 2x1x64 netlist passes:
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Result
+   * - ``make gls-test`` (``latency``)
+     - passes. The reference model checked 16 loads (1,024 bytes) with no
+       violation, and the L1 miss that hits in the L2 took 16 cycles, as in
+       the RTL. The test ran 3,116 cycles in 58 s (about 54 cycles per
+       second).
+   * - ``make gls-test GLS_TEST=rand_small_s1``
+     - passes, on the same build. The reference model checked 1,725
+       requests, 566 loads and 551 atomics with no violation, and the memory
+       check at the end passed. The test ran 36,488 cycles in 932 s.
    * - ``make gls-reset``
-     - fails without simulating. Icarus cannot read the RTL parts (it stops
-       on the named assignment patterns of ``rz_pkg``), so the target fails
-       while ``rz_l2_data`` is RTL.
-   * - ``make gls-test``
-     - fails in the build. The Verilator build of the 382,776-cell netlist
-       with the cell models was killed at its 8 GB cap after 5 minutes,
-       still in Verilator itself. In a trial with ``rz_l1_wcb`` mapped too
-       (469,946 cells) and each part made a hierarchical block
-       (``--hierarchical``, not kept in ``dv/gls/gls.mk``), Verilator's
-       first pass over the whole design was killed at the same cap after 3
-       minutes. A flat netlist with the Liberty functions in place of the
-       cell models, to make it lighter, was killed in Yosys at 4 GB after 6
-       minutes.
+     - not passed yet. The one full run used ``$isunknown`` for the check
+       and failed on every one of the 33 checks, although every output it
+       printed was 0 or 1, from the last reset cycle on (``cu_req_ready_o``
+       rises on the third cycle after reset). That is the Icarus fault
+       above. The check by reduction has not been run on the netlist.
+   * - ``make gls-reset-x``
+     - not run
 
-A smaller build would not help much, because the parts that were slow or
-large (the write combining buffer, the L2 data array) do not shrink with
-the number of CUs or banks. What is left is to map ``rz_l2_data`` under the
-lock, which then lets ``make gls-reset`` run on a netlist with no RTL in it,
-and to give the Verilator build more than 8 GB.
+Icarus needs about 8.5 GB for this netlist, nearly all of it in the
+compile, and the compile and run took 647 s. Two earlier runs were stopped
+by the kernel at 8.5 GB and 4.1 GB, when the shared machine ran out of
+memory, so a run must wait for 9 GB to be free.
+
+``make gls-test`` took 36 minutes with ``VERILATOR_OPT=-O0``, on a machine
+shared with other jobs. The 26 part libraries took up to 336 s and 1.5 GB
+each, and the testbench build 187 s and 0.7 GB in Verilator before its C++
+compile. The library of ``rz_l2_data`` in that run came from an earlier
+build of the same sources at ``-O1``.
 
 As a smaller check of the same kind, ``make gls-ctrl-reset`` runs the reset
 check in Icarus on the routed netlist of ``rz_ctrl`` from ``make pnr``
