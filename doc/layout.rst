@@ -265,12 +265,12 @@ glue) is flattened around the parts. The netlist holds no RTL.
      - 1
      - 8,435
 
-The whole netlist has 723,323 cells, each part counted once per instance.
-Every part took under 100 s and 0.6 GB in Yosys except the L1's write
+The whole netlist has 723,323 cells, each part counted once per instance
+(``make gls-netlist``). Every part took under 100 s and 0.6 GB in Yosys except the L1's write
 combining buffer (``rz_l1_wcb``), which took 34 minutes and 3.4 GB, most of
-it in ``opt_expr`` and ``opt_clean``. The L2 data array, write-retire buffer
-included, took 90 s and 0.4 GB, so here it runs without the lock for big runs unless
-``GLS_BIG_LOCK`` names one.
+it in ``opt_expr`` and ``opt_clean``. The L2 data array, write-retire
+buffer included, took 90 s and 0.4 GB, so here it runs without the lock for
+big runs unless ``GLS_BIG_LOCK`` names one.
 
 Yosys warns that the read multiplexers of the L1 issue queues' FIFOs
 (``u_normal`` and ``u_drain``) have undriven inputs. These are the rows past
@@ -364,7 +364,7 @@ Results
        the RTL. The test ran 3,116 cycles in 58 s (about 54 cycles per
        second).
    * - ``make gls-test GLS_TEST=rand_small_s1``
-     - passes, on the same build. The reference model checked 1,725
+     - passes, run on the same build. The reference model checked 1,725
        requests, 566 loads and 551 atomics with no violation, and the memory
        check at the end passed. The test ran 36,488 cycles in 932 s.
    * - ``make gls-reset``
@@ -376,10 +376,11 @@ Results
    * - ``make gls-reset-x``
      - not run
 
-Icarus needs about 8.5 GB for this netlist, nearly all of it in the
-compile, and the compile and run took 647 s. Two earlier runs were stopped
-by the kernel at 8.5 GB and 4.1 GB, when the shared machine ran out of
-memory, so a run must wait for 9 GB to be free.
+Icarus needs 8.5 GB for this netlist at its peak, in the compile, and
+the compile and run took 647 s. Three other runs were
+stopped by the kernel at 8.5, 4.1 and 4.7 GB, when the shared machine ran
+out of memory, the last of them with the check by reduction. A run must
+wait for 9 GB to be free.
 
 ``make gls-test`` took 36 minutes with ``VERILATOR_OPT=-O0``, on a machine
 shared with other jobs. The 26 part libraries took up to 336 s and 1.5 GB
@@ -393,4 +394,6 @@ check in Icarus on the routed netlist of ``rz_ctrl`` from ``make pnr``
 handshakes. It passes on both layouts of ``rz_ctrl`` (33 checks each). With
 reset held high from the start, the same testbench reports unknown
 ``irq_o``, ``l1_inval_req_o`` and configuration outputs on every cycle, so
-the check does see unknown values.
+the check does see unknown values. That bench still checks with
+``$isunknown``. In the cases we tried, the Icarus fault only made known
+values look unknown, and the bench has not been run again since.
