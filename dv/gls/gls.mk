@@ -5,7 +5,8 @@ GLS_BANKS ?= 1
 GLS_ENTRIES ?= 64
 GLS_TEST ?= latency
 # A lock file that the synthesis of the L2 data array waits for, and the
-# command put in front of the simulator builds and runs, a memory cap
+# command put in front of the simulator builds and Icarus runs: a memory cap
+# and a high OOM score, so that the kernel stops them before a layout run
 GLS_BIG_LOCK ?=
 GLS_WRAP ?= choom -n 1000 -- $(CURDIR)/syn/memcap.sh 12
 
