@@ -266,9 +266,9 @@ glue) is flattened around the parts. The netlist holds no RTL.
      - 8,435
 
 The whole netlist has 723,323 cells, each part counted once per instance
-(``make gls-netlist``). Every part took under 100 s and 0.6 GB in Yosys except the L1's write
-combining buffer (``rz_l1_wcb``), which took 34 minutes and 3.4 GB, most of
-it in ``opt_expr`` and ``opt_clean``. The L2 data array, write-retire
+(``make gls-netlist``). Every part took under 100 s and 0.6 GB in Yosys
+except the L1's write combining buffer (``rz_l1_wcb``), which took 34
+minutes and 3.4 GB, most of it in ``opt_expr`` and ``opt_clean``. The L2 data array, write-retire
 buffer included, took 90 s and 0.4 GB, so here it runs without the lock for
 big runs unless ``GLS_BIG_LOCK`` names one.
 
@@ -368,19 +368,17 @@ Results
        requests, 566 loads and 551 atomics with no violation, and the memory
        check at the end passed. The test ran 36,488 cycles in 932 s.
    * - ``make gls-reset``
-     - not passed yet. The one full run used ``$isunknown`` for the check
-       and failed on every one of the 33 checks, although every output it
-       printed was 0 or 1, from the last reset cycle on (``cu_req_ready_o``
-       rises on the third cycle after reset). That is the Icarus fault
-       above. The check by reduction has not been run on the netlist.
+     - passes: all 33 checks made, every output 0 or 1 from the last reset
+       cycle on. An earlier run with ``$isunknown`` for the check failed
+       every check on outputs that it printed as 0 or 1, which is the
+       Icarus fault above.
    * - ``make gls-reset-x``
      - not run
 
-Icarus needs 8.5 GB for this netlist at its peak, in the compile, and
-the compile and run took 647 s. Three other runs were
+Icarus needs 8.5 GB for this netlist at its peak, in the compile, and the
+passing run took 531 s for the compile and the run. Three other runs were
 stopped by the kernel at 8.5, 4.1 and 4.7 GB, when the shared machine ran
-out of memory, the last of them with the check by reduction. A run must
-wait for 9 GB to be free.
+out of memory, so a run must wait for 9 GB to be free.
 
 ``make gls-test`` took 36 minutes with ``VERILATOR_OPT=-O0``, on a machine
 shared with other jobs. The 26 part libraries took up to 336 s and 1.5 GB
