@@ -373,12 +373,15 @@ Results
        every check on outputs that it printed as 0 or 1, which is the
        Icarus fault above.
    * - ``make gls-reset-x``
-     - not run
+     - not finished. Its one run was stopped by the kernel in the compile
+       at 8.3 GB, when the machine ran out of memory, so the check has not
+       yet been shown to fail on an X in this netlist.
 
 Icarus needs 8.5 GB for this netlist at its peak, in the compile, and the
-passing run took 531 s for the compile and the run. Three other runs were
-stopped by the kernel at 8.5, 4.1 and 4.7 GB, when the shared machine ran
-out of memory, so a run must wait for 9 GB to be free.
+passing run took 531 s for the compile and the run. Three other runs
+of ``make gls-reset`` were stopped by the kernel at 8.5, 4.1 and 4.7 GB,
+when the shared machine ran out of memory, so a run must wait for 9 GB to be
+free.
 
 ``make gls-test`` took 36 minutes with ``VERILATOR_OPT=-O0``, on a machine
 shared with other jobs. The 26 part libraries took up to 336 s and 1.5 GB
