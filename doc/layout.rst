@@ -373,9 +373,9 @@ Results
        every check on outputs that it printed as 0 or 1, which is the
        Icarus fault above.
    * - ``make gls-reset-x``
-     - not finished. Its one run was stopped by the kernel in the compile
-       at 8.3 GB, when the machine ran out of memory, so the check has not
-       yet been shown to fail on an X in this netlist.
+     - not finished. Both its runs were stopped by the kernel in the
+       compile, at 8.3 and 6.0 GB, when the machine ran out of memory, so
+       the check has not yet been shown to fail on an X in this netlist.
 
 Icarus needs 8.5 GB for this netlist at its peak, in the compile, and the
 passing run took 531 s for the compile and the run. Three other runs
