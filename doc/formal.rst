@@ -149,9 +149,10 @@ now runs as a bounded check to depth 18 (26 s) and says nothing about
 runs longer than that.
 
 The ``walk`` set was added after that run. Run alone through its ``make
-formal`` rule, abc pdr proved it in 33 s on the same shared machine, and its
-cover task reached all three of its cover points within 7 steps. We have not
-timed ``make formal`` with all six sets together.
+formal`` rule on the retimed bank, abc pdr proved it in 23 to 30 s on the same
+shared machine, and its cover task reached all three of its cover points
+within 8 steps. We have not timed ``make formal`` with all six sets
+together.
 
 Harnesses
 ---------
@@ -183,14 +184,22 @@ interface and microarchitecture documents:
 - ``mem``: a bank keeps one read per MSHR, and the AXI slave answers only
   reads and writes it was sent, two beats a read. Drains are not driven.
 - ``walk``: the walk engine, tag stage, D decision and line state are wired
-  as in the bank. Everything else is a free input: crossbar heads, the MSHR
-  file's replays, lookups and allocation answers, fills, the later stages and
-  queues, the tag and dirty rows read in D, walk turns, maintenance requests
-  and write-back room. The one assumption is that a replay which keeps its
-  MSHR finds the MSHR's way pending, because a way stays pending from its
-  allocation to its last replay. The bank checks this in simulation with
-  ``replay_hits_line_a``, for fills without error only, and it is not
-  proved. A cover task of ``walk.sby`` (run by hand) reaches visits in D,
+  as in the bank. The decision reads D's own copy of the request, and the
+  walk engine and the system replay check read the main D register. The
+  harness also copies two pieces of logic that sit in ``rz_l2_bank.sv``
+  itself. The first is the registered reset, so the tag stage and line state
+  (``rst_front_nq``) and the walk engine (``rst_miss_nq``) leave reset one
+  cycle after ``rst_ni``. The second is the select of the rows in D, which
+  takes the row written in M when the tag stage flags a bypass and the RAM
+  row otherwise. Both rows behind that select are free inputs, so the proof
+  holds for any row contents and any timing of the M-stage write.
+  Everything else is a free input: crossbar heads, the MSHR file's replays,
+  lookups and allocation answers, fills, the later stages and queues, walk
+  turns, maintenance requests and write-back room. The one assumption is
+  that a replay which keeps its MSHR finds the MSHR's way pending, because
+  a way stays pending from its allocation to its last replay. The bank
+  checks this in simulation with ``replay_hits_line_a``, for fills without
+  error only, and it is not proved. A cover task of ``walk.sby`` (run by hand) reaches visits in D,
   visits put back for write-back room, and visits in the second set.
 
 In simulation the detector set tracks the first 4-byte half that a wg

@@ -1,7 +1,8 @@
 // Formal harness of the walk engine with the bank's tag stage, D decision
 // and line state, read with 8 sets of 4 ways in rz_l2_pkg. Everything else
 // the bank would drive (crossbar heads, MSHR file, fills, later stages,
-// write-back queue, tag and dirty rows, walk turns) is a free input.
+// write-back queue, tag and dirty rows from the RAMs and from M, walk turns)
+// is a free input.
 module rz_l2_walk_formal
   import rz_pkg::*;
   import rz_l2_pkg::*;
@@ -66,9 +67,12 @@ module rz_l2_walk_formal
     input logic                                  wb_pop_i,
     input logic                                  drain_done_i,
 
-    // Rows in D, turns, detector and control block
+    // Rows from the RAMs and from the row stage in M, turns, detector and
+    // control block
     input logic [L2Ways-1:0][  TagBits-1:0] tag_row_i,
     input logic [L2Ways-1:0][LineBytes-1:0] dirty_row_i,
+    input logic [L2Ways-1:0][  TagBits-1:0] row_tags_i,
+    input logic [L2Ways-1:0][LineBytes-1:0] row_dirty_i,
     input logic                             walk_turn_i,
     input logic                             walk_locked_i,
     input l2_det_t                          det_i,
@@ -84,6 +88,23 @@ module rz_l2_walk_formal
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
   always_comb assume (rst_ni == !first_q);
+
+  // Reset copies as in the bank. They release one edge after rst_ni, so the
+  // tag stage, the rows and the walk engine leave reset in the second cycle.
+  logic rst_front_nq;
+  logic rst_miss_nq;
+
+  (* keep *)
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_front_nq <= 1'b0;
+    else rst_front_nq <= 1'b1;
+  end
+
+  (* keep *)
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_miss_nq <= 1'b0;
+    else rst_miss_nq <= 1'b1;
+  end
 
   logic [RspCountW-1:0] rsp_cu_count[NumCu];
 
@@ -106,6 +127,7 @@ module rz_l2_walk_formal
   l2_src_e                d_src;
   logic                   d_retry;
   l2_req_t                d_req;
+  l2_req_t                d_decide_req;
   logic     [ L2SetW-1:0] d_set;
   logic                   d_legal;
   logic                   d_cam_hit;
@@ -115,6 +137,8 @@ module rz_l2_walk_formal
   logic                   d_err;
   logic                   d_install;
   logic                   d_install_merge;
+  logic                   d_tags_bypass;
+  logic                   d_dirty_bypass;
 
   logic                   dec_state_write;
   logic     [ L2WayW-1:0] dec_way;
@@ -132,7 +156,7 @@ module rz_l2_walk_formal
       .RetireDepth(RetireDepth)
   ) u_tag_stage (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_front_nq),
       .enable_i        (enable_i),
       .xreq_valid_i    (xreq_valid_i),
       .xreq_i          (xreq_i),
@@ -201,13 +225,14 @@ module rz_l2_walk_formal
       .d_src_o         (d_src),
       .d_retry_o       (d_retry),
       .d_req_o         (d_req),
+      .d_decide_req_o  (d_decide_req),
       .d_set_o         (d_set),
       .d_uses_set_o    (),
       .d_legal_o       (d_legal),
       .d_tags_valid_o  (),
       .d_dirty_valid_o (),
-      .d_tags_bypass_o (),
-      .d_dirty_bypass_o(),
+      .d_tags_bypass_o (d_tags_bypass),
+      .d_dirty_bypass_o(d_dirty_bypass),
       .d_cam_hit_o     (d_cam_hit),
       .d_cam_index_o   (),
       .d_lines_o       (d_lines),
@@ -217,6 +242,7 @@ module rz_l2_walk_formal
       .d_way_o         (d_way),
       .d_err_o         (d_err),
       .d_install_o     (d_install),
+      .d_data_read_o   (),
       .d_merged_o      (d_install_merge)
   );
 
@@ -228,7 +254,7 @@ module rz_l2_walk_formal
       .TagBits(TagBits)
   ) u_tags (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_front_nq),
       .lookup_tags_i    (1'b0),
       .lookup_dirty_i   (1'b0),
       .lookup_set_i     (t_set),
@@ -253,6 +279,14 @@ module rz_l2_walk_formal
       .walk_lines_o     (walk_lines)
   );
 
+  // Rows in D, from the RAMs or from the access now in M. The select is
+  // copied from rz_l2_bank, while both rows stay free.
+  logic [L2Ways-1:0][  TagBits-1:0] d_tag_row;
+  logic [L2Ways-1:0][LineBytes-1:0] d_dirty_row;
+
+  assign d_tag_row   = d_tags_bypass ? row_tags_i : tag_row_i;
+  assign d_dirty_row = d_dirty_bypass ? row_dirty_i : dirty_row_i;
+
   // D decision, wired as in the bank
   logic                walk_busy;
   logic                walk_invalidate;
@@ -269,7 +303,7 @@ module rz_l2_walk_formal
       .valid_i          (d_valid),
       .src_i            (d_src),
       .retry_i          (d_retry),
-      .req_i            (d_req),
+      .req_i            (d_decide_req),
       .set_i            (d_set),
       .legal_i          (d_legal),
       .cam_hit_i        (d_cam_hit),
@@ -279,8 +313,8 @@ module rz_l2_walk_formal
       .replay_err_i     (d_err),
       .install_i        (d_install),
       .install_merge_i  (d_install_merge),
-      .tag_row_i        (tag_row_i),
-      .dirty_row_i      (dirty_row_i),
+      .tag_row_i        (d_tag_row),
+      .dirty_row_i      (d_dirty_row),
       .query_count_i    (query_count_i),
       .query_err_i      (query_err_i),
       .alloc_ok_i       (alloc_ok_i),
@@ -291,7 +325,6 @@ module rz_l2_walk_formal
       .walk_held_i      (walk_held),
       .walk_turn_i      (walk_turn_i),
       .walk_locked_i    (walk_locked_i),
-      .line_o           (),
       .tag_o            (),
       .way_match_o      (),
       .retry_o          (),
@@ -336,7 +369,7 @@ module rz_l2_walk_formal
       .WbCountW(WbCountW)
   ) u_walk (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_miss_nq),
       .bank_index_i      (bank_index_i),
       .fence_i           (dec_walk_fence),
       .atomic_i          (dec_walk_atomic),
