@@ -412,3 +412,46 @@ the credit loops.
      - low
      - The section was restated from the new figures.
      - reading of the microarchitecture document against the README
+
+Findings of the retiming review
+-------------------------------
+
+The L1 and the bank were retimed for 400 MHz inside the units: writes of
+the WCB, the miss table, the L1 tags and the bank's tag and dirty rows
+moved a cycle later behind registers, with bypasses for the reads in
+between, and picks were registered with both candidates. Each change keeps
+the unit's ports cycle-exact, which the unit testbenches compare (the bank
+by tracing every output of its 41 tests against the earlier RTL, the
+crossbar by its result lines at a fixed seed). This review came after the
+RTL had been written, on the merged tree, and worked the delayed writes
+through the RTL cycle by cycle: a store followed in the next cycle by a load,
+a second store, a drain snapshot and a flash invalidate; a fill's tag write
+beside a lookup of the same set and two fills to one set in consecutive
+cycles; a taken CU request with one free buffer slot; a bank queue push
+through the staging register as the head pops; a bank request in D that
+hits a way whose new tag or dirty mask is still in M, two partial stores in
+consecutive cycles, an eviction victim picked while an install is in M, a
+walk visit right after an install, a write-retire read in the cycle of a
+pop, and the bank's reset copies. All of them were found handled, and the
+only finding was in the formal set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - After the bank's D decision got its own request copy, the walk
+       harness still connected the removed ``line_o`` of ``rz_l2_decide``,
+       so the ``walk`` set failed to build and proved nothing.
+     - medium
+     - The harness follows the bank's wiring again: the decision reads the
+       tag stage's request copy, the tag stage and walk engine run on copies
+       of the bank's registered resets, and the bank's select between the
+       RAM rows and the rows written in M is copied with both rows free.
+     - ``make formal``, set ``walk`` (unbounded, and its planted fault in
+       ``dv/formal/faults.sh``)
