@@ -12,6 +12,15 @@ pnr_unit = $(or $(PNR_UNIT_$(1)),$(1))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
 pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
 
+# Parts with wide ports are laid out below the default utilization, so that
+# the die edge holds every pin at two tracks apart on M4 and M5 (about ten
+# pins per um).
+PNR_UTILIZATION_rz_reset_sync := 1
+PNR_UTILIZATION_rz_l1_drain := 20
+PNR_UTILIZATION_rz_l1_sequencer := 8
+PNR_UTILIZATION_rz_l2_rsp_port := 20
+PNR_UTILIZATION_rz_l2_walk := 20
+
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 
 # The flow gets a clean environment, because the flags of this make and its
