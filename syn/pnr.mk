@@ -7,8 +7,11 @@ PNR_CORES ?= 3
 PNR_WRAP ?=
 
 # A run is named after its unit unless PNR_UNIT_<run> says otherwise.
-# PNR_PARAMS_<run> holds top-level parameters as name value pairs.
+# PNR_PARAMS_<run> holds top-level parameters as name value pairs, and
+# PNR_SOURCES_<run> a wrapper that the run needs on top of rtl/rz_scc.f.
 pnr_unit = $(or $(PNR_UNIT_$(1)),$(1))
+pnr_budget = $(or $(PNR_BUDGET_$(1)),$(call pnr_unit,$(1)))
+pnr_sources = $(PNR_SOURCES) $(addprefix $(CURDIR)/,$(PNR_SOURCES_$(1)))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
 pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
 
@@ -20,6 +23,7 @@ PNR_UTILIZATION_rz_l1_drain := 20
 PNR_UTILIZATION_rz_l1_sequencer := 8
 PNR_UTILIZATION_rz_l2_rsp_port := 20
 PNR_UTILIZATION_rz_l2_walk := 20
+PNR_UTILIZATION_rz_l1_fill := 7
 
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 
@@ -38,10 +42,9 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(PNR_
 	PNR_HIERARCHICAL=$(or $(PNR_HIERARCHICAL_$(1)),0) \
 	PNR_UTILIZATION=$(call pnr_utilization,$(1)) \
 	PNR_DENSITY=$(call pnr_density,$(1)) \
-	PNR_SOURCES="$(PNR_SOURCES)" \
-	PNR_MACRO_LEFS="$(PNR_MACRO_LEFS_$(1))" \
-	PNR_MACRO_LIBS="$(PNR_MACRO_LIBS_$(1))" \
-	PNR_MACRO_MODULES="$(PNR_MACRO_MODULES_$(1))"
+	PNR_BUDGET_UNIT=$(call pnr_budget,$(1)) \
+	PNR_SOURCES="$(call pnr_sources,$(1))" \
+	PNR_RAM_DIR=$(PNR_DIR)/$(1)/rams
 
 .PHONY: pnr pnr-report
 
@@ -57,6 +60,9 @@ pnr:
 pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $* started $$(date -u +%H:%M)"
+	@$(CURDIR)/syn/pnr/rams.py $(PNR_DIR)/$*/rams $(call pnr_unit,$*) "$(PNR_PARAMS_$*)" \
+	  $(call pnr_sources,$*) > $(PNR_DIR)/$*/rams.log 2>&1 || \
+	  { echo "pnr $* RAM views failed (see $(PNR_DIR)/$*/rams.log)"; exit 1; }
 	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) finish >> $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { echo "pnr $* failed (see $(PNR_DIR)/$*/flow.log)"; exit 1; }
 	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \

@@ -7,6 +7,7 @@ export VERILOG_FILES = $(PNR_SOURCES)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
 export PNR_BUDGET = $(PNR_ROOT)/syn/budget.tcl
+export PNR_BUDGET_UNIT
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = $(PNR_HIERARCHICAL)
@@ -15,12 +16,13 @@ export ABC_CLOCK_PERIOD_IN_PS = 2500
 # Adders left to Yosys
 export ADDER_MAP_FILE =
 
-# Large arrays as fakeram macros
-export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
-export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
-export SYNTH_BLACKBOXES = $(PNR_MACRO_MODULES)
+# RAMs over 4,096 bits as macros, from syn/pnr/rams.py
+export PNR_RAM_DIR
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PNR_RAM_DIR)/*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PNR_RAM_DIR)/*.lib))
+export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/pnr/rams.tcl
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+export GDS_ALLOW_EMPTY = (fake|rz_ram_).*
 
 # Synthesis at the slow corner, timing at both
 export CORNER = WC

@@ -17,8 +17,8 @@ set_clock_uncertainty -setup 40 [get_clocks clk]
 # either side of each port, an input changes no sooner than 100 ps after the
 # edge and an output must hold 50 ps past it.
 source $::env(PNR_BUDGET)
-if { [dict exists $rz_budget_ports $::env(DESIGN_NAME)] } {
-  rz_budget_apply $::env(DESIGN_NAME) clk
+if { [dict exists $rz_budget_ports $::env(PNR_BUDGET_UNIT)] } {
+  rz_budget_apply $::env(PNR_BUDGET_UNIT) clk
 } else {
   set data_inputs [delete_from_list [all_inputs] $clock_ports]
   set_input_delay -max [expr {0.3 * $period}] -clock clk $data_inputs
