@@ -1,7 +1,15 @@
 # Layout of single units with the stock OpenROAD flow on ASAP7
 
 PNR_DIR := $(BUILD)/pnr
-PNR_RUNS ?= rz_ctrl rz_l2_walk_turn
+# Every module of the design in runs of at most about 60,000 cells, in the
+# order they are taken (doc/layout.rst gives the reasons)
+PNR_RUNS ?= rz_ctrl rz_l2_walk_turn \
+  rz_l1_drain rz_l1_sequencer rz_l2_rsp_port rz_l2_walk rz_reset_sync \
+  rz_l1_fill rz_xbar_2x1 rz_mem_port \
+  rz_l2_decide rz_l1_respond rz_l2_req_input rz_scope_detector_4x2x64 \
+  rz_l2_row_stage rz_l2_tag_stage rz_l2_wb_queue rz_l2_exec_stage \
+  rz_xbar_rsp_cu rz_l1_front rz_l2_rsp_queue rz_l1_array rz_l1_wcb \
+  rz_l2_tags rz_l2_mshr rz_l1_miss rz_l2_data rz_l1_issue
 PNR_CORES ?= 3
 # A command put in front of each flow run, such as a memory cap
 PNR_WRAP ?=
@@ -15,15 +23,38 @@ pnr_sources = $(PNR_SOURCES) $(addprefix $(CURDIR)/,$(PNR_SOURCES_$(1)))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
 pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
 
-# Parts with wide ports are laid out below the default utilization, so that
-# the die edge holds every pin at two tracks apart on M4 and M5 (about ten
-# pins per um).
+# Units at a reduced size, through a wrapper with integer parameters
+PNR_UNIT_rz_xbar_2x1 := rz_xbar_layout
+PNR_SOURCES_rz_xbar_2x1 := syn/pnr/rz_xbar_layout.sv
+PNR_PARAMS_rz_xbar_2x1 := NumCu 2 NumBanks 1
+PNR_BUDGET_rz_xbar_2x1 := rz_xbar
+PNR_UNIT_rz_scope_detector_4x2x64 := rz_det_layout
+PNR_SOURCES_rz_scope_detector_4x2x64 := syn/pnr/rz_det_layout.sv
+PNR_PARAMS_rz_scope_detector_4x2x64 := NumCu 4 NumBanks 2 DetEntries 64 SyncSlots 2
+
+# Parts with wide ports or tall RAMs are laid out below the default
+# utilization, so that the die edge holds every pin at two tracks apart on
+# M4 and M5 (about ten pins per um) and the die holds the RAM macros.
 PNR_UTILIZATION_rz_reset_sync := 1
 PNR_UTILIZATION_rz_l1_drain := 20
 PNR_UTILIZATION_rz_l1_sequencer := 8
+PNR_UTILIZATION_rz_l1_fill := 7
+PNR_UTILIZATION_rz_l1_respond := 8
+PNR_UTILIZATION_rz_l1_front := 3
+PNR_UTILIZATION_rz_l1_array := 35
+PNR_UTILIZATION_rz_l1_wcb := 4
+PNR_UTILIZATION_rz_l1_miss := 12
+PNR_UTILIZATION_rz_l1_issue := 2
 PNR_UTILIZATION_rz_l2_rsp_port := 20
 PNR_UTILIZATION_rz_l2_walk := 20
-PNR_UTILIZATION_rz_l1_fill := 7
+PNR_UTILIZATION_rz_l2_decide := 10
+PNR_UTILIZATION_rz_l2_row_stage := 5
+PNR_UTILIZATION_rz_l2_tag_stage := 7
+PNR_UTILIZATION_rz_l2_exec_stage := 8
+PNR_UTILIZATION_rz_l2_tags := 22
+PNR_UTILIZATION_rz_xbar_2x1 := 30
+PNR_UTILIZATION_rz_xbar_rsp_cu := 17
+PNR_UTILIZATION_rz_mem_port := 35
 
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 

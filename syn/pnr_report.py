@@ -53,6 +53,29 @@ def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if re.match(r"\s*violation type:", line))
 
 
+def parse_elapsed(text):
+    seconds = 0.0
+    for field in text.split(":"):
+        seconds = 60 * seconds + float(field)
+    return seconds
+
+
+def read_usage(logs):
+    """Wall time summed over the flow's steps and the largest step's peak memory"""
+    steps = sorted(logs.glob("[0-9]_*.log"))
+    if not steps:
+        raise ReportError(f"no step logs in {logs}")
+    seconds = 0.0
+    peak_kb = 0
+    for path in steps:
+        match = re.search(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", path.read_text())
+        if not match:
+            raise ReportError(f"no elapsed time in {path}")
+        seconds += parse_elapsed(match.group(1))
+        peak_kb = max(peak_kb, int(match.group(2)))
+    return seconds, peak_kb
+
+
 def report(pnr_dir, run):
     logs = pnr_dir / run / "logs" / PLATFORM / run / VARIANT
     reports = pnr_dir / run / "reports" / PLATFORM / run / VARIANT
@@ -63,6 +86,7 @@ def report(pnr_dir, run):
     utilization = metric(metrics, "finish__design__instance__utilization", final)
     slack, unrouted = read_signoff(reports / "signoff.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
+    seconds, peak_kb = read_usage(logs)
 
     misses = []
     if slack[("WC", "max")] < 0:
@@ -78,7 +102,7 @@ def report(pnr_dir, run):
         f"{run}: cells {cells:.0f} area {area:.1f} um2 utilization {100 * utilization:.1f}%"
         f" WC setup {slack[('WC', 'max')]:.1f} hold {slack[('WC', 'min')]:.1f}"
         f" BC setup {slack[('BC', 'max')]:.1f} hold {slack[('BC', 'min')]:.1f} ps"
-        f" drc {drc} unrouted {unrouted} {verdict}"
+        f" drc {drc} unrouted {unrouted} time {seconds / 60:.0f} min peak {peak_kb / 1048576:.1f} GB {verdict}"
     )
     return line, not misses
 
