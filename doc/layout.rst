@@ -13,7 +13,7 @@ Flow
 ----
 
 ``make pnr`` runs the flow in ``$FLOW_HOME`` up to ``finish`` once for each
-run in ``PNR_RUNS`` (``rz_ctrl`` and ``rz_l2_walk_turn``), one after the
+run in ``PNR_RUNS`` (by default every run of the plan below), one after the
 other, and then prints one line per run and fails if any run misses a
 criterion. ``make pnr-<run>`` takes one run through the flow, and
 ``make pnr-report`` prints the lines of finished runs. Every run is driven
@@ -21,18 +21,17 @@ by the same two files:
 
 - ``syn/pnr/config.mk`` sets the platform, the slang front end with
   ``SYNTH_ARGS = -noabc``, both corners (``CORNER = WC`` for synthesis,
-  ``CORNERS = WC BC`` for timing), ``MACRO_PLACE_HALO = 2 2``,
-  ``GDS_ALLOW_EMPTY = fake.*``, an empty ``ADDER_MAP_FILE`` and a 2,500 ps
-  target for ABC. The unit, its
-  top-level parameters, the utilization and the macro views come from make
-  variables set by ``syn/pnr.mk``.
+  ``CORNERS = WC BC`` for timing), ``MACRO_PLACE_HALO = 2 2``, an empty
+  ``ADDER_MAP_FILE`` and a 2,500 ps target for ABC. The unit, its top-level
+  parameters, the utilization and the RAM macros come from make variables
+  set by ``syn/pnr.mk``.
 - ``syn/pnr/constraint.sdc`` sets the clock on ``clk_i`` (a virtual clock for
   a unit without one) and the port budget.
 
 The sources are the files of ``rtl/rz_scc.f``, listed by
-``syn/pnr/sources.sh``. Nothing of the flow is copied into the tree, and
-each run works in ``build/pnr/<run>``, with the flow's output in
-``flow.log``.
+``syn/pnr/sources.sh``, and the run's wrapper if it has one. Nothing of the
+flow is copied into the tree, and each run works in ``build/pnr/<run>``, with
+the flow's output in ``flow.log``.
 
 A run is configured with make variables named after it:
 
@@ -48,6 +47,12 @@ A run is configured with make variables named after it:
    * - ``PNR_PARAMS_<run>``
      - none
      - top-level parameters as name and value pairs
+   * - ``PNR_SOURCES_<run>``
+     - none
+     - wrapper files on top of ``rtl/rz_scc.f``
+   * - ``PNR_BUDGET_<run>``
+     - the top module
+     - entry of ``syn/budget.tcl`` that gives the port budget
    * - ``PNR_UTILIZATION_<run>``
      - 40
      - core utilization in percent
@@ -57,9 +62,6 @@ A run is configured with make variables named after it:
    * - ``PNR_HIERARCHICAL_<run>``
      - 0
      - ``SYNTH_HIERARCHICAL`` of the flow
-   * - ``PNR_MACRO_LEFS_<run>``, ``PNR_MACRO_LIBS_<run>``, ``PNR_MACRO_MODULES_<run>``
-     - none
-     - fakeram views and the RAM modules they replace
    * - ``PNR_CORES``
      - 3
      - threads of each flow step
@@ -67,97 +69,234 @@ A run is configured with make variables named after it:
      - none
      - command put in front of each flow run, such as a memory cap
 
+The flow places the pins on M4 and M5 at least two tracks apart, about ten
+pins per um of die edge, and sizes the die from the utilization. Many parts
+of the L1 and the bank have thousands of port bits (``rz_l1_issue`` has
+16,727), so their utilization is set low enough for the die edge to hold
+their pins with a fifth to spare. The first run of ``rz_xbar_rsp_cu`` at 40%
+stopped in pin placement with 4,787 pins for 3,820 places. A die must also
+hold its tallest RAM macro with its halo.
+
+RAM macros
+----------
+
+A RAM wrapper (``rz_ram_sp``, ``rz_ram_1r1w``) of more than 4,096 bits is laid
+out as a macro, as in ``make synth``, and smaller ones are mapped to flops.
+Before the flow starts, ``syn/pnr/rams.py`` elaborates the run's top in Yosys
+with the flow's own slang options, finds every wrapper instance over 4,096
+bits and writes a LEF and a Liberty view for each size into
+``build/pnr/<run>/rams``, with ``rams.txt`` naming the macro of each
+instance. ``syn/pnr/rams.tcl`` runs in the flow's Yosys step after
+elaboration (``SYNTH_CANONICALIZE_TCL``) and swaps each such instance for its
+macro. The flow's ``SYNTH_BLACKBOXES`` does not serve here, because it names
+a source module and so would take every size of a wrapper, the small ones
+included.
+
+The views follow the ASAP7 fakeram of the platform (FakeRAM 2.0):
+
+- The pins keep the wrapper's names and sit on M4 at the left edge, two
+  tracks apart or more, with the read data first. VDD and VSS are M4
+  stripes across the macro, which the platform's macro grid joins to M5, and
+  M1 to M4 are blocked.
+- The area is 0.043 um² per bit, as in the platform's fakeram macros. The
+  height is the larger of what the pins need and the square root of the
+  area, in steps of 1.4 um, and the width follows from the area, in steps of
+  0.19 um and at least 5.7 um, so a macro always spans one pair of M5 power
+  stripes.
+- Every input has a setup and a hold time of 50 ps to ``clk_i``, read data
+  appears 218 ps after the clock edge, and input pins load 5 fF, as in the
+  fakeram's Liberty files. The same view serves both corners.
+
+The platform's ``fakeram7_256x256`` has the size of the bank's data RAMs but
+other pin names, so it is not used. The sizes in the design are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Used in
+     - Size (um)
+   * - ``rz_ram_1r1w_32x512``
+     - ``rz_l1_fill``
+     - 7.03 x 100.8
+   * - ``rz_ram_sp_256x512``
+     - ``rz_l1_array``
+     - 56.05 x 100.8
+   * - ``rz_ram_1r1w_128x34``
+     - ``rz_mem_port`` (2)
+     - 13.49 x 14.0
+   * - ``rz_ram_1r1w_16x576``
+     - ``rz_mem_port``
+     - 5.70 x 112.0
+   * - ``rz_ram_sp_16x400``
+     - ``rz_l2_tags`` (4)
+     - 5.70 x 78.4
+   * - ``rz_ram_sp_16x1024``
+     - ``rz_l2_tags`` (4)
+     - 5.70 x 197.4
+   * - ``rz_ram_1r1w_256x641``
+     - ``rz_l2_mshr``
+     - 56.05 x 126.0
+   * - ``rz_ram_1r1w_64x512``
+     - ``rz_l2_data``
+     - 14.06 x 100.8
+   * - ``rz_ram_1r1w_64x256``
+     - ``rz_l2_data`` (2)
+     - 13.68 x 51.8
+   * - ``rz_ram_sp_256x256``
+     - ``rz_l2_data`` (8)
+     - 53.01 x 53.2
+
+A macro of a wide RAM is tall and narrow, because all its pins are on one
+edge. The wrappers have no write mask, like the fakeram, and the views carry
+no power figures.
+
 Port budget
 -----------
 
 Every data port gets separate minimum and maximum delays against the clock.
 A unit that has an entry in ``syn/budget.tcl`` (``rz_ctrl``, ``rz_mem_port``,
-``rz_l1``, ``rz_l2_bank`` and ``rz_xbar``) takes the budget that synthesis
-uses, through ``rz_budget_apply``: the far side's share of the cycle as the
-maximum delay, 30 ps as the minimum input delay and 0 ps as the minimum
-output delay.
+``rz_l1``, ``rz_l2_bank``, ``rz_xbar`` and the crossbar's parts) takes the
+budget that synthesis uses, through ``rz_budget_apply``: the far side's share
+of the cycle as the maximum delay, 30 ps as the minimum input delay and 0 ps
+as the minimum output delay. A wrapper at a reduced size keeps the port
+names of its unit and takes the unit's entry (``PNR_BUDGET_<run>``).
 
-The bank's parts (``rz_l2_walk`` and the others) have no entry there, so
-``syn/pnr/constraint.sdc`` gives them a rule of its own until they get one.
-The maximum input and output delays are 30% of the cycle (750 ps), which
-leaves 40% of the cycle for a path straight from an input to an output. For
-hold, an input changes no sooner than 100 ps after the edge (minimum input
-delay 100 ps) and an output must hold 50 ps past it (minimum output delay
--50 ps).
+The bank's and the L1's parts and the detector slice have no entry there,
+so ``syn/pnr/constraint.sdc`` gives them a rule of its own until they get
+one. The maximum input and output delays are 30% of the cycle (750 ps),
+which leaves 40% of the cycle for a path straight from an input to an
+output. For hold, an input changes no sooner than 100 ps after the edge
+(minimum input delay 100 ps) and an output must hold 50 ps past it (minimum
+output delay -50 ps).
 
 Setup sees 40 ps of clock uncertainty for jitter. Once the clock tree is
 built its skew is in the timing, so no skew margin is added. Inputs are
 driven by a ``BUFx2`` and outputs carry 2 fF.
 
-Results
--------
+Run plan
+--------
 
-After the flow, ``syn/pnr/signoff.tcl`` loads the final database and its
-extracted parasitics and writes the worst setup and hold slack at each
-corner and the number of signal nets with two or more pins and no wire to
-``signoff.rpt``. ``syn/pnr_report.py`` reads that file, the flow's final
-metrics (``6_report.json``) and the detailed router's violation report
-(``5_route_drc.rpt``) into one line per run. A missing report, a missing
-figure or a line it cannot parse fails the run.
-
-Each run used ``PNR_CORES=3`` and ran alone in our tree. The first run of
-``rz_ctrl`` was made before the shared budget existed and used the 30% rule
-above for every port, with no clock uncertainty and no ABC delay target, and
-so did the first run of ``rz_l2_walk_turn``. The machine was shared with other heavy jobs (a load
-average of 25 to 33 on 8 cores during the second ``rz_ctrl`` run), so the
-run times say little about the flow itself.
+Every module of the design goes through the flow at least once, in runs of
+at most about 60,000 cells, because a run of 60,000 cells takes about 18 GB
+here. A unit is laid out whole where it fits, at a reduced size where its
+configuration allows one, and otherwise by its parts at the default size.
+The L1 (210,000 cells) and the bank (345,000) are per CU and per bank and do
+not shrink with the configuration, so they go by parts. The expected cells
+are Yosys's from ``make synth`` (doc/synthesis.rst), without the RAMs.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Why this size
-     - Port budget
-     - Flow time
-     - Router violations by iteration
-   * - ``rz_ctrl``, first run
-     - the control block at its default configuration, about 4,000 cells
-     - 30% rule
-     - 22 min
-     - 1,230, 166, 78, 0
+     - Size
+     - Cells expected
+     - Why
    * - ``rz_ctrl``
-     - the same, with the shared budget
-     - ``syn/budget.tcl``
-     - 59 min
-     - 1,091, 128, 72, 0
-   * - ``rz_l2_walk_turn``, first run
-     - the smallest part of the L2 bank at its default size, 700 cells
-     - 30% rule
-     - 14 min
-     - 120, 0
+     - default
+     - 4,079
+     - the control block whole
    * - ``rz_l2_walk_turn``
-     - the same, with the clock uncertainty and ABC target
-     - 30% rule
-     - 7 min
-     - 120, 0
+     - default
+     - 644
+     - part of the bank
+   * - ``rz_l1_drain``, ``rz_l1_sequencer``
+     - default
+     - 121, 317
+     - parts of the L1
+   * - ``rz_l2_rsp_port``, ``rz_l2_walk``
+     - default
+     - 2,170, 4,097
+     - parts of the bank
+   * - ``rz_reset_sync``
+     - default
+     - 2 flops
+     - the top level's reset synchronizer
+   * - ``rz_l1_fill``
+     - default
+     - 1,746 and one macro
+     - part of the L1, and the first run with a RAM macro
+   * - ``rz_xbar_2x1``
+     - 2 CUs, 1 bank
+     - about 23,000
+     - the crossbar whole (``rz_xbar``, both networks, a bank column and
+       the CU rows) at the smallest shipped build. It is 1.5 million cells
+       at 16x8, and 4x2 would be about 90,000. The count is scaled from the
+       crosspoints of the 16x8 parts.
+   * - ``rz_mem_port``
+     - default
+     - 47,972 and three macros
+     - the memory port whole
+   * - ``rz_l2_decide``, ``rz_l2_req_input``
+     - default
+     - 5,049, 7,729
+     - parts of the bank
+   * - ``rz_l1_respond``
+     - default
+     - 5,479
+     - part of the L1
+   * - ``rz_scope_detector_4x2x64``
+     - 4 CUs, 2 banks, 64 entries, 2 sync slots
+     - about 13,000
+     - the detector slice, 84,419 cells at the default size. The parked
+       responses scale with the CUs and sync slots, so 64 entries alone
+       would still leave about 69,000 cells. 4x2x64x2 is a build of the
+       detector's testbench. The count is scaled from Yosys's coarse cells
+       (9,763) by the ratio of mapped to coarse cells at the default size.
+   * - ``rz_l2_row_stage``, ``rz_l2_tag_stage``, ``rz_l2_wb_queue``,
+       ``rz_l2_exec_stage``
+     - default
+     - 9,858, 10,500, 13,505, 19,314
+     - parts of the bank
+   * - ``rz_xbar_rsp_cu``
+     - default
+     - 21,766
+     - a CU row at 8 banks, the crossbar part at its real size
+   * - ``rz_l1_front``
+     - default
+     - 17,106
+     - part of the L1
+   * - ``rz_l2_rsp_queue``
+     - default
+     - 34,884
+     - part of the bank
+   * - ``rz_l1_array``, ``rz_l1_wcb``
+     - default
+     - 38,907 and one macro, 43,585
+     - parts of the L1
+   * - ``rz_l2_tags``, ``rz_l2_mshr``
+     - default
+     - 46,623 and eight macros, 48,088 and one macro
+     - parts of the bank
+   * - ``rz_l1_miss``
+     - default
+     - 49,656
+     - part of the L1
+   * - ``rz_l2_data``
+     - default
+     - 51,181 and eleven macros
+     - part of the bank
+   * - ``rz_l1_issue``
+     - default
+     - 52,400
+     - part of the L1
 
-The lines printed by ``syn/pnr_report.py`` for these runs:
+The runs are ordered for the most modules per hour, small parts first. The
+common modules (``rz_fifo``, ``rz_rr_arb``, ``rz_plru_tree``, the RAM
+wrappers) and the sub-modules (``rz_l2_retire``, ``rz_l2_atomic``,
+``rz_det_promo``, ``rz_xbar_xpoint``) are laid out inside these runs.
 
-.. code-block:: text
+Three modules are glue around parts and are not in the plan: ``rz_l1``
+(815 cells), ``rz_l2_bank`` (6,819) and ``rz_scc``. A run of the glue alone
+needs the parts as black boxes with views from a port budget, as
+``syn/abstract.tcl`` makes for the crossbar's parts in ``make synth``, and
+the L1's and the bank's parts have no budget yet. The glue of ``rz_scc`` is
+the reset synchronizer, which has its own run, and the gates that hold the
+readies low until reset ends. The crossbar's bank column at 16 CUs (140,827
+cells) and the detector slice at 256 entries are too large for one run and
+are laid out only at the reduced sizes above.
 
-   rz_ctrl: cells 4137 area 428.7 um2 utilization 49.1% WC setup 416.3 hold 5.7 BC setup 729.9 hold 36.2 ps drc 0 unrouted 0 PASS
-   rz_ctrl: cells 4363 area 444.9 um2 utilization 51.0% WC setup 99.7 hold 2.5 BC setup 438.6 hold 9.4 ps drc 0 unrouted 0 PASS
-   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 634.5 hold 13.5 BC setup 835.1 hold 38.1 ps drc 0 unrouted 0 PASS
-   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 13.5 BC setup 795.1 hold 38.1 ps drc 0 unrouted 0 PASS
-
-The second line of each unit is what ``make pnr-report`` prints now, from
-the current ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``.
-
-The cell counts include the tap and tie cells but not the fill cells. Every
-run meets every criterion. With the shared budget, the worst setup path of
-``rz_ctrl`` at WC is the recovery check from ``rst_ni`` to a configuration
-register, because the budget leaves the reset input only part of the cycle.
-The other units were not laid out in the time we had, so their rows are
-missing here: ``rz_l2_walk`` (5,800 cells), ``rz_l2_decide``,
-``rz_l2_wb_queue`` and ``rz_mem_port`` (40,000 cells in synthesis, so it
-would need a reduced size and fakeram views for its two RAMs over 4,096
-bits, which ``syn/pnr/config.mk`` accepts through ``PNR_MACRO_*`` but which
-we have not generated).
+RESULTS_PLACEHOLDER
 
 Netlist simulation
 ------------------

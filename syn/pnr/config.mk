@@ -22,6 +22,9 @@ export ADDITIONAL_LEFS = $(sort $(wildcard $(PNR_RAM_DIR)/*.lef))
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PNR_RAM_DIR)/*.lib))
 export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/pnr/rams.tcl
 export MACRO_PLACE_HALO = 2 2
+# Arrays other than the RAM wrappers are registers, as in make synth. The
+# largest are the WCB's lines (16x512) and the bank's response queue (8x528).
+export SYNTH_MEMORY_MAX_BITS = 8192
 export GDS_ALLOW_EMPTY = (fake|rz_ram_).*
 
 # Synthesis at the slow corner, timing at both
