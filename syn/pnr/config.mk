@@ -36,3 +36,5 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
 export TNS_END_PERCENT = 100
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/repair.tcl
