@@ -8,6 +8,7 @@ export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraint.sdc
 export PNR_BUDGET = $(PNR_ROOT)/syn/budget.tcl
 export PNR_BUDGET_UNIT
+export PNR_PORTS = $(PNR_ROOT)/syn/pnr/ports.tcl
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = $(PNR_HIERARCHICAL)

@@ -1,11 +1,27 @@
-# Sourced before the flow's CTS and global routing steps. Each RAM input
-# needs hold buffers against the macro's 50 ps hold time, and in a small
-# part with a wide RAM (rz_l1_fill, 512 data bits) they outnumber the
-# resizer's default cap of a fifth of the cells, so the cap is raised to as
-# many buffers as the part has cells.
+# Sourced before the flow's CTS and global routing steps, whose timing
+# repair runs on the built clock tree.
 if { [info procs rz_flow_repair_timing_helper] eq "" } {
   rename repair_timing_helper rz_flow_repair_timing_helper
   proc repair_timing_helper { args } {
-    rz_flow_repair_timing_helper {*}$args -max_buffer_percent 100
+    rz_reference_ports
+    rz_flow_repair_timing_helper {*}$args
   }
+}
+
+# The port delays are taken from the sink of clk that the tree reaches
+# first, over the corners, so that an input's hold and an output's setup
+# are checked against the earliest clock edge of the part
+proc rz_reference_ports { } {
+  if { [llength [get_ports -quiet clk_i]] == 0 } {
+    return
+  }
+  set_propagated_clock [get_clocks clk]
+  sta::with_output_to_variable ::rz_latency_report { report_clock_latency -clocks clk }
+  if { ![regexp -line {^\s*[-0-9.]+\s+network latency (\S+)$} $::rz_latency_report -> pin] } {
+    error "no clock sink of clk in:\n$::rz_latency_report"
+  }
+  puts "Port delays from the clock at $pin"
+  source $::env(PNR_BUDGET)
+  source $::env(PNR_PORTS)
+  rz_port_delays [get_pins $pin]
 }
