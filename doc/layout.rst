@@ -174,6 +174,18 @@ Setup sees 40 ps of clock uncertainty for jitter. Once the clock tree is
 built its skew is in the timing, so no skew margin is added. Inputs are
 driven by a ``BUFx2`` and outputs carry 2 fF.
 
+The budget assumes that a far flop sees its clock edge when ours do. Before
+the clock tree is built the clock is ideal and the port delays are taken
+from the clock port. After CTS, the clock reaches the flops one to two
+hundred picoseconds later (88 to 187 ps in ``rz_l1_fill``, BC to WC), and
+an input timed from the clock port would come early by that much and need
+hold buffers to match. So ``syn/pnr/repair.tcl``, which the flow sources
+before CTS and before global routing, sets every port delay again from the
+clock pin of the flop that the tree reaches first (``-reference_pin``), in
+every corner, just before the flow repairs timing. The delays and the rule
+are those above, and only their reference moves. ``syn/pnr/ports.tcl`` sets
+them both times.
+
 Run plan
 --------
 

@@ -8,9 +8,10 @@ if { [info procs rz_flow_repair_timing_helper] eq "" } {
   }
 }
 
-# The port delays are taken from the sink of clk that the tree reaches
-# first, over the corners, so that an input's hold and an output's setup
-# are checked against the earliest clock edge of the part
+# The port delays are taken from the sink of clk (a flop or a RAM) that the
+# tree reaches first, over the corners, so that an input's hold and an
+# output's setup are checked against the earliest clock edge of the part.
+# The budget is sourced at the top level, where the flow reads the SDC.
 proc rz_reference_ports { } {
   if { [llength [get_ports -quiet clk_i]] == 0 } {
     return
@@ -21,7 +22,7 @@ proc rz_reference_ports { } {
     error "no clock sink of clk in:\n$::rz_latency_report"
   }
   puts "Port delays from the clock at $pin"
-  source $::env(PNR_BUDGET)
-  source $::env(PNR_PORTS)
+  uplevel #0 [list source $::env(PNR_BUDGET)]
+  uplevel #0 [list source $::env(PNR_PORTS)]
   rz_port_delays [get_pins $pin]
 }
