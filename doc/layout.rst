@@ -62,6 +62,9 @@ A run is configured with make variables named after it:
    * - ``PNR_HIERARCHICAL_<run>``
      - 0
      - ``SYNTH_HIERARCHICAL`` of the flow
+   * - ``PNR_DONT_BUFFER_PORTS_<run>``
+     - 0
+     - ``DONT_BUFFER_PORTS`` of the flow
    * - ``PNR_CORES``
      - 3
      - threads of each flow step
@@ -73,9 +76,8 @@ The flow places the pins on M4 and M5 at least two tracks apart, about ten
 pins per um of die edge, and sizes the die from the utilization. Many parts
 of the L1 and the bank have thousands of port bits (``rz_l1_issue`` has
 16,727), so their utilization is set low enough for the die edge to hold
-their pins with a fifth to spare. The first run of ``rz_xbar_rsp_cu`` at 40%
-stopped in pin placement with 4,787 pins for 3,820 places. A die must also
-hold its tallest RAM macro with its halo.
+their pins with a fifth to spare. A die must also hold its tallest RAM
+macro with its halo.
 
 RAM macros
 ----------
@@ -176,13 +178,14 @@ driven by a ``BUFx2`` and outputs carry 2 fF.
 
 The budget assumes that a far flop sees its clock edge when ours do. Before
 the clock tree is built the clock is ideal and the port delays are taken
-from the clock port. After CTS, the clock reaches the flops one to two
-hundred picoseconds later (88 to 187 ps in ``rz_l1_fill``, BC to WC), and
-an input timed from the clock port would come early by that much and need
+from the clock port. After CTS, the clock reaches the sinks about a hundred
+picoseconds or more later (136 to 147 ps at WC in ``rz_l1_fill``), and an
+input timed from the clock port would come early by that much and need
 hold buffers to match. So ``syn/pnr/repair.tcl``, which the flow sources
 before CTS and before global routing, sets every port delay again from the
-clock pin of the flop that the tree reaches first (``-reference_pin``), in
-every corner, just before the flow repairs timing. The delays and the rule
+clock pin of the sink (a flop or a RAM) that the tree reaches first
+(``-reference_pin``), just before the flow repairs timing. The arrival at
+that pin is taken in each corner. The delays and the rule
 are those above, and only their reference moves. ``syn/pnr/ports.tcl`` sets
 them both times.
 
@@ -195,7 +198,8 @@ here. A unit is laid out whole where it fits, at a reduced size where its
 configuration allows one, and otherwise by its parts at the default size.
 The L1 (210,000 cells) and the bank (345,000) are per CU and per bank and do
 not shrink with the configuration, so they go by parts. The expected cells
-are Yosys's from ``make synth`` (doc/synthesis.rst), without the RAMs.
+are Yosys's from ``make synth`` (see Synthesis and timing), without the
+RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -308,7 +312,140 @@ readies low until reset ends. The crossbar's bank column at 16 CUs (140,827
 cells) and the detector slice at 256 entries are too large for one run and
 are laid out only at the reduced sizes above.
 
-RESULTS_PLACEHOLDER
+Results
+-------
+
+After the flow, ``syn/pnr/signoff.tcl`` loads the final database and its
+extracted parasitics and writes the worst setup and hold slack at each
+corner and the number of signal nets with two or more pins and no wire to
+``signoff.rpt``. ``syn/pnr_report.py`` reads that file, the flow's final
+metrics (``6_report.json``), the detailed router's violation report
+(``5_route_drc.rpt``) and the step logs, whose wall times it adds up and
+whose largest peak memory it gives, into one line per run. A missing
+report, a missing figure or a line it cannot parse fails the run.
+
+The first runs of ``rz_ctrl`` and ``rz_l2_walk_turn`` used ``PNR_CORES=3``
+and ran alone in our tree. The first run of ``rz_ctrl`` was made before the
+shared budget existed and used the 30% rule for every port, with no clock
+uncertainty and no ABC delay target, and so did the first run of
+``rz_l2_walk_turn``. The machine was shared with other heavy jobs (a load
+average of 25 to 33 on 8 cores during the second ``rz_ctrl`` run), so the
+run times say little about the flow itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Why this size
+     - Port budget
+     - Flow time
+     - Router violations by iteration
+   * - ``rz_ctrl``, first run
+     - the control block at its default configuration, about 4,000 cells
+     - 30% rule
+     - 22 min
+     - 1,230, 166, 78, 0
+   * - ``rz_ctrl``
+     - the same, with the shared budget
+     - ``syn/budget.tcl``
+     - 59 min
+     - 1,091, 128, 72, 0
+   * - ``rz_l2_walk_turn``, first run
+     - the smallest part of the L2 bank at its default size, 700 cells
+     - 30% rule
+     - 14 min
+     - 120, 0
+   * - ``rz_l2_walk_turn``
+     - the same, with the clock uncertainty and ABC target
+     - 30% rule
+     - 7 min
+     - 120, 0
+
+The lines printed by ``syn/pnr_report.py`` for these runs, before it gave
+the time and memory:
+
+.. code-block:: text
+
+   rz_ctrl: cells 4137 area 428.7 um2 utilization 49.1% WC setup 416.3 hold 5.7 BC setup 729.9 hold 36.2 ps drc 0 unrouted 0 PASS
+   rz_ctrl: cells 4363 area 444.9 um2 utilization 51.0% WC setup 99.7 hold 2.5 BC setup 438.6 hold 9.4 ps drc 0 unrouted 0 PASS
+   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 634.5 hold 13.5 BC setup 835.1 hold 38.1 ps drc 0 unrouted 0 PASS
+   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 13.5 BC setup 795.1 hold 38.1 ps drc 0 unrouted 0 PASS
+
+The cell counts include the tap and tie cells but not the fill cells. With
+the shared budget, the worst setup path of ``rz_ctrl`` at WC is the
+recovery check from ``rst_ni`` to a configuration register, because the
+budget leaves the reset input only part of the cycle.
+
+The runs of the plan so far were made with ``PNR_CORES=4`` under
+``syn/memcap.sh 16``, one at a time, each in a fresh copy of this tree.
+Other builds ran beside them, with a load average of 27 to 51 on 8 cores and
+the memory often full, so single steps took up to seven minutes to read
+their libraries and the flow times are several times what the flow needs on
+its own. These lines come from ``make pnr-report`` (``syn/pnr_report.py``)
+in the run's copy:
+
+.. code-block:: text
+
+   rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 22.7 BC setup 876.9 hold 34.6 ps drc 0 unrouted 0 time 8 min peak 1.2 GB PASS
+   rz_l1_sequencer: cells 797 area 56.9 um2 utilization 10.7% WC setup 355.7 hold 56.6 BC setup 689.6 hold 53.1 ps drc 0 unrouted 0 time 27 min peak 1.3 GB PASS
+   rz_reset_sync: cells 82 area 3.4 um2 utilization 3.8% WC setup 1518.0 hold 48.1 BC setup 1622.3 hold 32.9 ps drc 0 unrouted 0 time 5 min peak 0.9 GB PASS
+
+These three runs, like the two above, timed their ports from the clock
+port, before ``syn/pnr/repair.tcl`` moved the reference to the clock tree.
+That is pessimistic for inputs and for output setup, but it makes output
+hold look better by the tree's insertion delay, so their BC hold figures
+stand only once they are run again with the current files.
+
+The other runs of the plan did not finish:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``rz_xbar_rsp_cu``
+     - Stopped in pin placement at 40% utilization with 4,787 pins for
+       3,820 places. Its utilization is now 17% and it has not been run
+       again.
+   * - ``rz_l2_rsp_port``
+     - Killed by signal 9 in the first detailed routing iteration after
+       36 minutes, at 2.4 GB, while the machine had no free memory. Our cap
+       was not reached, so this was not a fault of the part. Not run again.
+   * - ``rz_l1_fill``, first run
+     - Stopped in CTS at the resizer's cap on hold buffers (888) with the
+       RAM's data inputs still 30 ps short of hold. The inputs were timed
+       from the clock port and so came early by the tree's latency, which
+       is why the port delays now follow the tree.
+   * - ``rz_l1_fill``
+     - Passed CTS without a hold buffer and stopped in global routing with
+       congestion (10,128 overflows, on M4 and M6 most of all) in a 3 um
+       strip between the die edge and the RAM macro. The RAM takes its
+       write data straight from the part's ports and gives its read data
+       straight to them. The macro placer put the macro at the left edge
+       with its pins facing it, the pin placer put 1,030 of the 1,047 pins
+       there, and every port buffer sat in the core beyond the macro, so
+       about 2,000 nets ran around the macro and back. The run is now made
+       without port buffers (``PNR_DONT_BUFFER_PORTS_rz_l1_fill``), which
+       has not been tried yet.
+   * - ``rz_xbar_2x1``, first run
+     - Stopped in CTS at the resizer's cap with 6,355 hold buffers and
+       hold still short by up to 225 ps at the crosspoints' storage flops,
+       for the same reason as the first ``rz_l1_fill`` run. A push flit
+       goes from the port straight into the storage flops, and the minimum
+       input delay of the budget (30 ps) counted from the clock port left
+       the whole tree's latency to be made up by buffers.
+
+XBAR_PLACEHOLDER
+
+The RAM views have thus been read by every step up to global routing
+(``rz_l1_fill``) but not yet carried through a whole run, so the runs with
+RAMs (``rz_mem_port`` and the L1's and the bank's RAM parts) wait on a
+passing ``rz_l1_fill``. The plan's remaining runs, in order, are
+``rz_l2_rsp_port`` and ``rz_l2_walk`` again, ``rz_l1_fill``,
+``rz_mem_port``, then ``rz_l2_decide`` through ``rz_l1_issue`` as listed in
+``PNR_RUNS``. The runs made so far also have to be repeated with the
+current port reference. No run of the plan has a failing timing path yet,
+so there is none to report to the units' designers.
 
 Netlist simulation
 ------------------

@@ -56,6 +56,12 @@ PNR_UTILIZATION_rz_xbar_2x1 := 30
 PNR_UTILIZATION_rz_xbar_rsp_cu := 17
 PNR_UTILIZATION_rz_mem_port := 35
 
+# The fill buffer's RAM takes its data straight from the part's ports and
+# gives it straight to them. With a buffer on every port, about 2,000 nets
+# ran from the die edge around the macro to their buffers and back, and
+# global routing failed with congestion beside the macro's pins.
+PNR_DONT_BUFFER_PORTS_rz_l1_fill := 1
+
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 
 # The flow gets a clean environment, because the flags of this make and its
@@ -71,6 +77,7 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(PNR_
 	PNR_UNIT=$(call pnr_unit,$(1)) \
 	PNR_PARAMS="$(PNR_PARAMS_$(1))" \
 	PNR_HIERARCHICAL=$(or $(PNR_HIERARCHICAL_$(1)),0) \
+	PNR_DONT_BUFFER_PORTS=$(or $(PNR_DONT_BUFFER_PORTS_$(1)),0) \
 	PNR_UTILIZATION=$(call pnr_utilization,$(1)) \
 	PNR_DENSITY=$(call pnr_density,$(1)) \
 	PNR_BUDGET_UNIT=$(call pnr_budget,$(1)) \
