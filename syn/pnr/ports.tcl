@@ -15,10 +15,23 @@ proc rz_port_delays { reference } {
   # have no entry there, so a neighbour takes 30 percent of the cycle on
   # either side of each port, an input changes no sooner than 100 ps after
   # the edge and an output must hold 50 ps past it.
+  # After the power grid is built, VDD and VSS are ports of the design too,
+  # and rz_budget_apply must not see them
   rename set_input_delay rz_sdc_set_input_delay
   rename set_output_delay rz_sdc_set_output_delay
+  rename get_ports rz_sdc_get_ports
   proc set_input_delay { args } { rz_sdc_set_input_delay {*}[rz_port_reference $args] }
   proc set_output_delay { args } { rz_sdc_set_output_delay {*}[rz_port_reference $args] }
+  proc get_ports { args } {
+    set ports [list]
+    foreach port [rz_sdc_get_ports {*}$args] {
+      set term [[ord::get_db_block] findBTerm [get_full_name $port]]
+      if { $term eq "NULL" || [$term getSigType] ni {POWER GROUND} } {
+        lappend ports $port
+      }
+    }
+    return $ports
+  }
   if { [dict exists $rz_budget_ports $::env(PNR_BUDGET_UNIT)] } {
     rz_budget_apply $::env(PNR_BUDGET_UNIT) clk
   } else {
@@ -29,8 +42,10 @@ proc rz_port_delays { reference } {
   }
   rename set_input_delay ""
   rename set_output_delay ""
+  rename get_ports ""
   rename rz_sdc_set_input_delay set_input_delay
   rename rz_sdc_set_output_delay set_output_delay
+  rename rz_sdc_get_ports get_ports
 }
 
 # rz_budget_apply sets its delays with the plain commands, so they are
