@@ -434,14 +434,19 @@ The other runs of the plan did not finish:
        goes from the port straight into the storage flops, and the minimum
        input delay of the budget (30 ps) counted from the clock port left
        the whole tree's latency to be made up by buffers.
+   * - ``rz_xbar_2x1``, second run
+     - Stopped in CTS when the port delays were set again from the tree,
+       because the power grid had added VDD and VSS as ports and
+       ``rz_budget_apply`` found no budget for them. ``syn/pnr/ports.tcl``
+       now leaves power and ground ports out.
 
-XBAR_PLACEHOLDER
+A third run of ``rz_xbar_2x1``, with that change, has no result here yet.
 
 The RAM views have thus been read by every step up to global routing
 (``rz_l1_fill``) but not yet carried through a whole run, so the runs with
 RAMs (``rz_mem_port`` and the L1's and the bank's RAM parts) wait on a
 passing ``rz_l1_fill``. The plan's remaining runs, in order, are
-``rz_l2_rsp_port`` and ``rz_l2_walk`` again, ``rz_l1_fill``,
+``rz_l2_rsp_port``, ``rz_l2_walk``, ``rz_l1_fill``,
 ``rz_mem_port``, then ``rz_l2_decide`` through ``rz_l1_issue`` as listed in
 ``PNR_RUNS``. The runs made so far also have to be repeated with the
 current port reference. No run of the plan has a failing timing path yet,
