@@ -455,15 +455,15 @@ of the run's OpenROAD process.
      - ``u_wcb/pick_closed_q`` to ``u_wcb/state_q``
    * - ``rz_l2_bank``
      - ``make synth SYN_UNITS=rz_l2_bank``
-     - 357,235 (sized)
-     - 47,276 (sized)
-     - -2,193.1
+     - 360,027 (sized)
+     - 47,453 (sized)
+     - -1,902.4
      - not finished
-     - -19,226,868.0 (sized)
-     - 20,143 (sized)
+     - -10,812,424.0 (sized)
+     - 19,390 (sized)
      - not finished
      - not finished
-     - ``u_row_stage/m_way_q`` to ``u_tags/lines_q``
+     - ``u_row_stage/m_tag_ways_q`` to ``u_tags/lines_q``
 
 Yosys maps the units to these cells, each part counted once per instance:
 
@@ -495,13 +495,13 @@ Yosys maps the units to these cells, each part counted once per instance:
      - 1,396,920
    * - ``rz_l2_bank``
      - 6,813
-     - ``rz_scope_detector`` 84,251, ``rz_l2_mshr`` 47,952, ``rz_l2_tags``
-       45,848, ``rz_l2_data`` 38,289, ``rz_l2_rsp_queue`` 26,139,
+     - ``rz_scope_detector`` 84,046, ``rz_l2_mshr`` 47,952, ``rz_l2_tags``
+       45,929, ``rz_l2_data`` 39,669, ``rz_l2_rsp_queue`` 26,139,
        ``rz_l2_exec_stage`` 19,290, ``rz_l2_wb_queue`` 13,505,
-       ``rz_l2_row_stage`` 12,718, ``rz_l2_tag_stage`` 9,798,
+       ``rz_l2_row_stage`` 13,486, ``rz_l2_tag_stage`` 10,663,
        ``rz_l2_req_input`` 7,729, ``rz_l2_decide`` 5,100, ``rz_l2_walk``
        4,096, ``rz_l2_rsp_port`` 2,168, ``rz_l2_walk_turn`` 644
-     - 324,340
+     - 327,229
 
 Both small units meet 400 MHz with every port group inside its budget. The
 memory port's worst path after ``repair_design`` runs from the read path's
@@ -559,19 +559,15 @@ minutes (``make synth SYN_UNITS=rz_l2_bank``). Yosys took 6 to 8 minutes for
 the bank, and the data array, which took 5.1 GB and 25 minutes before, 0.4 GB
 and 76 seconds.
 
-The bank's row and cells above come from its RTL with the first set of
-fixes in the table below, before the last changes to the tag stage and the
-row stage, which have not been synthesized yet. It misses by 2.2 ns after
-``repair_design`` with 20,143 failing endpoints, and the reset's recovery
-check now passes with +899.4 ps through 4 cells. Its worst path has moved to
-one that the row stage's change opened, from the way register of M through
-the rows that D takes from M in its bypass, the tag compare and the decision
-to the line state of the tags. The row stage now decodes that way into a
-flop per way. ``repair_timing`` was still running when these figures were
-taken, so the row gives the sized state and no time or peak memory. Yosys
-took 9 minutes, and the request copy for the decision was merged back into
-``d_req_q`` by Yosys in this run, which the last change to the tag stage
-prevents.
+The bank's row and cells above come from its final RTL, with every fix in
+the table below. It misses by 1.9 ns after ``repair_design`` with 19,390
+failing endpoints, and the reset's recovery check passes with +899.4 ps
+through 4 cells (measured on the run before the last two changes, which do
+not touch the reset). The worst path runs from the row stage's per-way
+decode of the way written in M, through the rows that D takes from M in its
+bypass, the tag compare and the decision, to the line state of the tags.
+``repair_timing`` was stopped before it finished, so the row gives the sized state and no time or peak memory. Yosys took 7
+minutes, with 0.4 GB in its largest run.
 
 Paths inside the bank
 ~~~~~~~~~~~~~~~~~~~~~
@@ -720,9 +716,8 @@ Outstanding-write table (``rz_mem_owt``)
 Open items
 ----------
 
-The bank misses by 2.2 ns inside its own logic, its ``repair_timing`` has
-not finished, and its last two RTL changes have not been synthesized. The
-paths left are the line state write of D's decision into the 64 sets of the
+The bank misses by 1.9 ns inside its own logic after ``repair_design``,
+and its ``repair_timing`` has not finished. The paths left are the line state write of D's decision into the 64 sets of the
 tags, which can move to M behind a bypass of the lookup and the walk
 engine's read, the detector's own logic from ``d_perform_i``, and the
 decision itself. The crossbar's bank column misses by 58.0 ps from a push
