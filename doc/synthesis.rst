@@ -418,30 +418,30 @@ of the run's OpenROAD process.
      - 0
      - 0
      - 1.0
-     - 12
+     - 5
      - none
    * - ``rz_xbar_rsp_cu``
      - ``make synth SYN_UNITS=rz_xbar``
-     - 28,121
-     - 3,911
-     - +198.3
-     - +198.3
+     - 23,563
+     - 3,640
+     - +248.5
+     - +248.5
      - 0
      - 0
      - 0.4
-     - 5
-     - ``push_valid_i[7]`` to ``g_bank[7].u_xpoint/u_normal/storage_q[0]``
+     - 4
+     - ``g_bank[1].u_xpoint/u_normal/nonempty_q`` to ``rsp_q``
    * - ``rz_xbar_req_bank``
      - ``make synth SYN_UNITS=rz_xbar``
-     - 164,367
-     - 24,584
-     - -594.4
-     - -58.0
-     - -11,907.8
-     - 734
+     - 160,720
+     - 24,012
+     - -1,290.1
+     - -9.6
+     - -24.0
+     - 6
      - 1.3
-     - 44
-     - ``push_valid_i[11]`` to ``g_cu[11].u_xpoint/g_reserved_payload.u_reserved/storage_q[1]``
+     - 32
+     - ``g_cu[3].u_xpoint/u_normal/nonempty_q`` to ``offer_q``
    * - ``rz_l1``
      - ``make synth SYN_UNITS=rz_l1``
      - 238,807
@@ -512,16 +512,14 @@ event counter, from the registered address decode through the counter's add.
 The crossbar's glue is now only wires and tie cells (the 112 Yosys cells are
 the 88 tie cells of the part indices and the 24 black boxes), so its run
 finds no timed path at all, and its instances are the port buffers. The row
-meets its budget by 198.3 ps without ``repair_timing``. The column still
-misses by 58.0 ps, with 734 failing endpoints where it had 6,762, on the path
-from a sender's valid through the send decode to the reserved entries it
-enables (see Paths between units). Its worst path between its own flops,
-from a normal FIFO's count through the arbiters to the offer register, misses
-by 13.0 ps. These timing figures of the row and the column were measured
-before the crosspoint FIFO (``rz_xbar_fifo``) took the push out of the write
-enables and gave the arbiters a registered head valid in place of the count,
-and they have not been measured since. Only the Yosys cell counts above are
-from the current RTL.
+meets its budget by 248.5 ps without ``repair_timing``. With the crosspoint
+FIFO (``rz_xbar_fifo``) a push only sets a valid bit, and the column's push
+ports meet their budget with +941.4 ps (``push_valid_i``) and more. The column
+misses by 9.6 ps after ``repair_timing``, on 6 endpoints, on a path between
+its own flops: from a normal FIFO's registered head valid through the
+round-robin pick of 16 CUs and the 619-bit flit select into the offer
+register. Before the FIFO change the same flow gave -58.0 ps on the push path
+and -13.0 ps on this one.
 
 The L1 meets 400 MHz on its current RTL, with every port group inside its
 budget. Its worst path after ``repair_timing`` ends at +1.1 ps, from the
@@ -667,8 +665,9 @@ of every flop port of the runs above.
    * - ``rz_xbar_req_bank``
      - ``push_valid_i``, ``push_bank_i``, ``push_lane_i``
      - logic facing flop
-     - -58.0, +75.6 and +29.1
-     - ``push_valid_i[11]`` to
+     - -58.0, +75.6 and +29.1 before the crosspoint FIFO, +941.4, +1,092.2
+       and +1,084.2 with it
+     - before the crosspoint FIFO, ``push_valid_i[11]`` to
        ``g_cu[11].u_xpoint/g_reserved_payload.u_reserved/storage_q[1]``,
        26 cells
      - The valid reaches the crosspoint at about 1,250 ps, after the input
@@ -688,8 +687,8 @@ meet their budgets. The tightest are the control block's ``apb_req_i`` at
 +102.9 ps, the memory port's ``fill_valid_o`` at +239.6 ps, and the bank's
 ``xrsp_valid_o`` at +93.2 ps after ``repair_design``. The bank's ``rst_ni``
 reaches only the registered copies of the reset now, at +899.4 ps. The
-crossbar row's tightest is ``push_valid_i`` at +198.3 ps, and every port
-group of the column but ``push_valid_i`` meets its budget.
+crossbar row's and column's port groups all meet their budgets, the
+column's tightest being ``req_o`` at +146.6 ps.
 
 Earlier timing fixes
 --------------------
@@ -720,9 +719,8 @@ The bank misses by 1.9 ns inside its own logic after ``repair_design``,
 and its ``repair_timing`` has not finished. The paths left are the line state write of D's decision into the 64 sets of the
 tags, which can move to M behind a bypass of the lookup and the walk
 engine's read, the detector's own logic from ``d_perform_i``, and the
-decision itself. The crossbar's bank column misses by 58.0 ps from a push
-to its reserved entries and by 13.0 ps from a FIFO count to the offer
-register.
+decision itself. The crossbar's bank column misses by 9.6 ps from a FIFO's head
+valid through the arbiters to the offer register.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.
