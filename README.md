@@ -35,9 +35,11 @@ control block, all on one clock.
 - Crossbar: per-pair crosspoint buffers with credits on both networks,
   counted by the senders and returned as registered pulses, a reserved lane
   for drain traffic with two request slots per pair, round-robin
-  arbitration, two cycles each way. A crosspoint keeps only the fields its
-  lane carries, and the normal lane is one entry deep by default
-  (`xbar_depth`), so the buffers hold 307,200 bits at 16x8.
+  arbitration, two cycles each way. Each bank column and CU row decodes its
+  own senders' valids, and a free crosspoint entry loads the incoming flit
+  on every cycle, so a push only sets a valid bit. A crosspoint keeps only
+  the fields its lane carries, and the normal lane is one entry deep by
+  default (`xbar_depth`), so the buffers hold 307,200 bits at 16x8.
 - Registered unit boundaries: every signal between two units leaves a flop
   of the sender or enters a flop of the receiver with no logic in front of
   it, and no path runs through a unit, so each unit is timed alone with its
@@ -144,7 +146,8 @@ make formal    # SymbiYosys proofs at small sizes (doc/formal.rst)
 make model     # rumur models of the promotion protocol (not part of CI)
 make synth     # Yosys and OpenROAD on ASAP7 at 400 MHz, unit by unit, placed, with port budgets (not part of CI)
 make pnr       # the stock OpenROAD flow to a routed layout, unit by unit (not part of CI)
-make gls-reset # netlist simulation of the 2x1x64 build from X (not part of CI, fails today)
+make gls-reset # netlist of the 2x1x64 build from X in Icarus (not part of CI)
+make gls-test  # one top-level test on the 2x1x64 netlist in Verilator (not part of CI)
 ```
 
 The builds are named CUs x banks x detector entries. 4x2x64 and 16x8x256 sit
@@ -193,23 +196,25 @@ details below.
 |---|---|---|---|---|---|
 | `rz_ctrl` | 5,086 | +102.9 ps | 0 | APB address decode to an event counter | `make synth`, finished |
 | `rz_mem_port` | 54,645 | +17.1 ps | 0 | read hazard check to the parked-read mask | `make synth`, finished |
-| `rz_xbar`, CU row (`rz_xbar_rsp_cu`) | 28,022 | +11.7 ps | 0 | push strobe to a crosspoint entry | `make synth SYN_UNITS=rz_xbar`, finished |
-| `rz_xbar`, bank column (`rz_xbar_req_bank`) | 165,532 | -79.0 ps | -254.9 ns | push strobe to a reserved crosspoint entry | `make synth SYN_UNITS=rz_xbar`, finished |
-| `rz_xbar`, glue | 29,819 | -20.6 ps | -3.0 ns | L1 lane to a column's push strobe | `make synth SYN_UNITS=rz_xbar`, finished |
-| `rz_l2_bank` | 347,058 | -2,306.4 ps | -20.6 us | tag stage to the retire buffer's line flops | `make synth`, after `repair_design` |
-| `rz_l1` | see below | | | | not run whole on this tree |
+| `rz_l1` | 238,807 | +1.1 ps | 0 | WCB's registered pick close to an entry's state | `make synth SYN_UNITS=rz_l1`, finished |
+| `rz_xbar`, CU row (`rz_xbar_rsp_cu`) | 23,563 | +248.5 ps | 0 | a FIFO's head valid to the response register | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_xbar`, bank column (`rz_xbar_req_bank`) | 160,720 | -9.6 ps | -24.0 ps (6 endpoints) | a FIFO's head valid through the 16-CU pick to the offer register | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_xbar`, glue | 28,905 | no timed path | 0 | only wires between the parts | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_l2_bank` | 360,027 | -1,902.4 ps | -10.8 us | row stage's way written in M, through D's row bypass and tag compare, to the tags' line state | `make synth SYN_UNITS=rz_l2_bank`, after `repair_design` |
 
-The units are timed with registered boundaries, so every port group of the
-control block, the memory port, the crossbar's row and the bank meets its
-budget, and what is left are paths inside the units. The crossbar is timed
-by its parts because it does not fit one OpenROAD run here
-(`doc/synthesis.rst`, Crossbar by parts). The bank's worst paths run inside
-it (the tag stage into the write-retire buffer, and the response queue's
-write) and `repair_timing` had not finished when it was stopped. The L1 was
-not timed whole on this tree (see Known issues). Yosys maps its parts, all
-but the WCB, to 52,400 cells for `rz_l1_issue`, 49,656 for `rz_l1_miss`,
-38,907 for `rz_l1_array`, 17,106 for `rz_l1_front` and under 6,000 for each
-of the others.
+The units are timed with registered boundaries, and every port group of
+every unit meets its budget, so what is left are paths inside the units.
+The L1 meets 400 MHz after its picks, lowest-entry searches and late writes
+were retimed (`doc/synthesis.rst`). The crossbar is timed by its parts
+because it does not fit one OpenROAD run here (`doc/synthesis.rst`,
+Crossbar by parts), and its glue is only wires now that each column and row
+decodes its own senders. The bank misses inside its own logic, and its
+`repair_timing` was stopped before it finished. Yosys maps the L1's parts to
+52,763 cells for `rz_l1_issue`, 50,589 for `rz_l1_miss`, 45,192 for
+`rz_l1_wcb`, 39,480 for `rz_l1_array`, 19,658 for `rz_l1_front` and under
+6,000 for each of the others, and the bank's to 84,046 for the detector
+slice, 47,952 for `rz_l2_mshr`, 45,929 for `rz_l2_tags`, 39,669 for
+`rz_l2_data` and under 27,000 for each of the others.
 
 `make pnr` takes a unit through the stock OpenROAD flow in `$FLOW_HOME` from
 one `syn/pnr/config.mk` and one SDC, with `CORNERS = WC BC` and separate
@@ -218,14 +223,35 @@ minimum and maximum port delays from the same budget rule, and
 
 | Run | Size | Cells | Setup slack WC | Hold slack BC | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|
-| `rz_ctrl` | default | 4,363 | +99.7 ps | +9.4 ps | 0 | 0 | pass |
-| `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +38.1 ps | 0 | 0 | pass |
+| `rz_ctrl` | default | 4,363 | +99.7 ps | +9.4 ps | 0 | 0 | pass, port delays from the clock port |
+| `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +38.1 ps | 0 | 0 | pass, port delays from the clock port |
+| `rz_l1_drain` | default | 252 | +778.0 ps | +34.6 ps | 0 | 0 | pass, port delays from the clock port |
+| `rz_l1_sequencer` | default | 797 | +355.7 ps | +53.1 ps | 0 | 0 | pass, port delays from the clock port |
+| `rz_reset_sync` | default | 82 | +1,518.0 ps | +32.9 ps | 0 | 0 | pass, port delays from the clock port |
 
-No other unit has been laid out. The netlist simulation of the 2x1x64 build
-does not run yet: the netlist (about 470,000 cells) still holds the L2 data
-array as RTL, Icarus cannot parse `rz_pkg` for that part, and the Verilator
-build of the netlist went over 8 GB. The reset check from X passes on the
-routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
+`doc/layout.rst` plans the runs that take every module through the flow in
+pieces of at most about 60,000 cells (`PNR_RUNS` in `syn/pnr.mk`), with the
+RAMs as fakeram-style macros whose views `syn/pnr/rams.py` makes per run.
+The five runs above passed, but they timed their ports from the clock port;
+the flow now measures port delays from the clock tree (`syn/pnr/repair.tcl`),
+which makes output hold harder, so they must run again. Of the others,
+`rz_xbar_rsp_cu` stopped in pin placement (more pins than the die edge at
+40% utilization, since lowered), `rz_l2_rsp_port` was stopped for lack of
+memory in detailed routing, `rz_l1_fill` (the first run with a RAM macro)
+failed global routing around its macro, and the crossbar at 2x1 stopped in
+clock tree synthesis twice; the rest have not been run.
+
+The netlist of the 2x1x64 build (723,323 cells, 27 RAM macros with the
+project's own models in `dv/gls/rz_gls_rams.v`) leaves reset from X with
+every control output known in Icarus (`make gls-reset`, 33 checks, pass)
+and passes the top-level test `latency` against the reference model in
+Verilator (`make gls-test`, 16 cycles for an L1 miss that hits in the L2,
+as in the RTL), and `rand_small_s1` run by hand on the same binary also
+passed. That netlist was synthesized from the RTL before the retiming of
+the L1 and the bank, and neither check has run on the current RTL. The
+forced-X copy of the reset bench (`make gls-reset-x`), which shows that the
+check fails on an X, was stopped for lack of memory in every try, so that
+has not been shown on this netlist.
 
 ## Known issues
 
@@ -236,29 +262,23 @@ routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
   limit. Its run on a free 8-core machine has not been measured. The unit
   testbenches gained builds at a second crossbar depth and the top level
   gained tests at 16x8, which is most of the growth.
-- The cover point `l2_retry_atomic_write_back_c` (a system atomic retried
-  for write-back room) is no longer reached and reports KNOWN. Since the
-  write-back path gained the bank's output register and the memory port's
-  two-entry buffer per bank, `sys_atomic_wb_full` no longer finds the bank's
-  write-back queue full when its atomics arrive, also when tried by hand
-  with sixty stores and writes accepted on 2% of cycles. The test still
-  passes, and the retry has not been shown unreachable.
-- Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port` and the crossbar's
-  CU row, with placement wires and port budgets. The crossbar's bank column
-  misses by 79.0 ps and its glue by 20.6 ps, both on the push strobe that
-  the send decode drives into every crosspoint of a column. `rz_l2_bank`
-  misses by 2,306 ps after `repair_design` on paths inside the bank (the tag
-  stage into the write-retire buffer's line flops, the response queue's
-  write), with every port group inside its budget, and its `repair_timing`
-  was stopped before it finished. `rz_l1` was not timed whole on this tree
-  (its run was stopped while Yosys mapped the WCB), and its paths inside
-  the unit (the WCB to issue-queue path, the fill's victim pick and tag
-  write) have not been split further.
-  The reset's recovery check misses by about 29 ps across the placed bank.
+- Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port`, `rz_l1` (by 1.1 ps)
+  and the crossbar's CU row and glue, with placement wires and port
+  budgets, after two rounds of RTL fixes at the L1, the bank and the
+  crossbar. The crossbar's bank column misses by 9.6 ps on 6 endpoints
+  (from a FIFO's head valid through the 16-CU pick to the offer register),
+  and `rz_l2_bank` by 1,902 ps after `repair_design` inside the bank (the
+  way written in M through D's row bypass, the tag compare and the decision
+  to the tags' line state), with every port group of both inside its
+  budget. The bank's `repair_timing` was stopped before it finished. These
+  are the best figures of the two rounds (the column was -79.0 ps and the
+  bank -2,306 ps before them), and `doc/synthesis.rst` gives the paths left.
   Hold is not checked by `make synth`.
-- Only `rz_ctrl` and `rz_l2_walk_turn` have been through `make pnr`. The
-  netlist simulation of the 2x1x64 build does not run (see Synthesis and
-  layout), so neither netlist check of the release has passed.
+- Five small parts have passed `make pnr`, but with port delays taken from
+  the clock port, and no unit or large part has. The netlist checks passed
+  on a netlist of the RTL before the L1 and the bank were retimed, and the
+  forced-X run of the reset bench has not finished (see Synthesis and
+  layout). The release waits for these.
 - The specification states no bound on a refused CU's wait for an owed MSHR,
   so `promo_drain_normal_lane` (a releaser's line given up on the normal lane
   behind its own refused load and then snapshotted by a drain, with the
@@ -285,25 +305,30 @@ routed `rz_ctrl` netlist (`make gls-ctrl-reset`).
   limit of 112 cycles by 6 cycles at 16x8 (`promo_latency`, 106 cycles). It
   needed the second reserved request slot per pair, because the registered
   boundaries lengthened the credit loop (design review finding B1).
-- The cover point `l2_walk_retry_pending_c` (a walk visit that finds its way
-  with an MSHR in D) is never hit and reports KNOWN
-  (`dv/cov/known_covers.txt`). The walk picks only ways without an MSHR and
-  holds them, so a visit would have to meet an MSHR taken in the cycle of its
-  pick, and it has not been shown either way. The coverage run leaves out the
-  16x8 top level, and Verilator's line points in combinational blocks count
-  every evaluation, so the line and branch figures may overstate.
-- Four of the five formal sets are bounded (MSHR file to depth 13, tags and
+- The cover point `l2_walk_retry_pending_c` (a walk visit that finds its
+  way with an MSHR in D) is gone from the test plan, because the formal set
+  `walk` proves, unbounded, that it cannot happen. That proof assumes that a
+  replay which keeps its MSHR finds that MSHR's way pending, which the
+  bank's `replay_hits_line_a` checks in simulation only for fills without
+  error. The decision arm that puts such a visit back stays in the RTL and
+  is excluded from coverage with the proof as its reason. The coverage run
+  leaves out the 16x8 top level, and Verilator's line points in
+  combinational blocks count every evaluation, so the line and branch
+  figures may overstate.
+- Four of the six formal sets are bounded (MSHR file to depth 13, tags and
   memory port to 12, detector to 18), because abc pdr did not converge on
-  them in about ten minutes. The detector was proved unbounded before its
+  them in about ten minutes. The crossbar and walk sets are unbounded. The detector was proved unbounded before its
   evict mask and promotion buffer writes were reworked for timing, and not
   since. The MSHR harness does not drive the keep RAM or owed grants, the
   memory port's drains are not driven, and the detector's release bound is
   proved only without evictions of pending entries.
 - The waiver of mutant M027 (reset value of `out_bank_q`) was not checked
-  again after the L1 issue stage gained its queue-head registers. The proved
-  rows whose modules changed were proved again on this tree with
-  `dv/mutants/equiv.sh`: M015 (eqy, 280 s), M022 (1,504 s), M028 (694 s) and
-  M033 (900 s) are equivalent.
+  again after the L1 issue stage gained its queue-head registers and its
+  staging register. M003 was proved equivalent again on the crossbar with
+  its send decode (`dv/mutants/equiv.sh`, 1,721 s). M022 (bank decision)
+  and M028 (L1 array) were proved before the L1 and the bank were retimed
+  (1,504 s and 694 s) and not again since, and M015 and M033 were proved on
+  modules that have not changed.
 - The reference model's order search of mixed blocks has no bound below its
   step limit. It decided every block of `sys_mixed_words` at 4x2 with
   `+waves=8 +ops=80` for seeds 1 to 60, taking at most 140,062 steps in one
