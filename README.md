@@ -325,9 +325,9 @@ has not been shown on this netlist.
 - The waiver of mutant M027 (reset value of `out_bank_q`) was not checked
   again after the L1 issue stage gained its queue-head registers and its
   staging register. M003 was proved equivalent again on the crossbar with
-  its send decode (`dv/mutants/equiv.sh`, 1,721 s). M022 (bank decision)
-  and M028 (L1 array) were proved before the L1 and the bank were retimed
-  (1,504 s and 694 s) and not again since, and M015 and M033 were proved on
+  its send decode (`dv/mutants/equiv.sh`, 1,721 s), and M028 on the
+  retimed L1 (382 s). M022 (bank decision) was proved before the bank was
+  retimed (1,504 s) and not again since, and M015 and M033 were proved on
   modules that have not changed.
 - The reference model's order search of mixed blocks has no bound below its
   step limit. It decided every block of `sys_mixed_words` at 4x2 with
