@@ -85,9 +85,9 @@ control block, all on one clock.
 
 Each figure names the make target and test that printed it. The simulation
 figures come from one run of `bash .ci/run` on a clean clone of this tree's
-RTL, before the last lint fix (a renamed loop index) and the tests
-`reset_one_bank`, `reset_apb_*`, `promo_drain_own_loads`, `cu_valid_held`
-and `wb_refetch_aw_stall`, which passed in their own `make test-top` run.
+RTL and tests, whose only failure was the coverage report on the crossbar's
+two network files, which hold only wires now and have been excluded since
+(`make coverage-report` then passed on the same runs).
 The two model figures come from runs of `make model`, which is not part of
 CI, and the reference model's search figure from a run of
 `make model-mixed-sweep`, which is not part of CI either.
@@ -102,7 +102,7 @@ CI, and the reference model's search figure from a run of
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 61 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 31, 46 and 74 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 37 to 47 cycles over four rounds, 49 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
-| Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | at most 76 cycles (7 rounds), and at most 79 cycles when the line was still in the WCB at the drain (8 rounds) | `make test-top`, test `promo_drain_normal_lane` |
+| Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | 24 of 24 rounds met the case, 16 with the load still refused at the drain; at most 309 cycles for a given-up line and 356 when the line was snapshotted, with memory reads held by the test until the drain command, and 47 cycles for the other line | `make test-top`, test `promo_drain_normal_lane` |
 | Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 17 against 17 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 36 against 24 cycles | `make test-top`, test `promo_acquire_latency` |
 | Read misses from all 16 CUs over 16 MiB, 200 cycles of memory latency, 16x8: AXI R channel busy, per port | full (one beat per cycle) | 93.3% to 95.3%, 1.88 lines per cycle in all | `make test-top`, test `miss_stream_reads` |
@@ -119,13 +119,13 @@ CI, and the reference model's search figure from a run of
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8, one-entry normal lane | one | 1.000 | `make test-xbar`, test `throughput` |
 | Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 307,200 with one normal and two reserved request entries per pair, against 448,896 with full flits and two entries in each lane | counted from the RTL, and checked with Yosys `stat` on one bank column and one CU row (323,240 flops in all) |
-| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,716 of 2,719 lines and 1,013 of 1,016 branches in all, every module at 100% but `rz_l1_miss` (99.3% of lines, 98.6% of branches) and `rz_l1_wcb` (98.0% of lines, 95.2% of branches), with the exclusion rules of `dv/cov/exclusions.txt`, each with its reason | `make coverage` |
-| Cover points of the test plan | every one hit | 69 of 71 hit, two listed as known (see Known issues) | `make coverage` |
-| Formal property sets | pass | 5 of 5: crossbar unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
+| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,872 of 2,875 lines and 1,095 of 1,098 branches in all from 321 test runs, every module at 100% but `rz_l1_miss` (99.3% of lines, 98.6% of branches) and `rz_l1_wcb` (98.2% of lines, 96.0% of branches), with the exclusion rules of `dv/cov/exclusions.txt`, each with its reason | `make coverage` |
+| Cover points of the test plan | every one hit | 70 of 70 hit, none known (`l2_walk_retry_pending_c` left the plan, proved unreachable by `make formal`, set `walk`) | `make coverage` |
+| Formal property sets | pass | 6 of 6: crossbar and walk engine unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
 | Promotion protocol, message model, with credits at lane depths 1 and 2 | passes | 2,383,040 states at depth 1 and 1,538,416 at depth 2, in two runs each | `make model` |
 | Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
-| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 65 minutes (3,882 s) on a machine shared with synthesis runs and other builds, 553 passed, 5 failed (lint on a warning fixed since, and coverage on the cover point listed as known since), 2 known; about 14,900 s of CPU | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 53 minutes (3,165 s) on a machine shared with synthesis and layout runs, 578 passed, 3 failed (the coverage report on the two wiring files, excluded since); about 13,000 s of CPU (build 7,038 s, tests 2,894 s, mutants 1,763 s, elab 615 s, formal 514 s) | `bash .ci/run` |
 
 ## Using it
 
@@ -255,13 +255,13 @@ has not been shown on this netlist.
 
 ## Known issues
 
-- `bash .ci/run` took 3,882 s on 8 cores that were shared with synthesis
-  runs and other builds, against the aim of 30 minutes. It used about
-  14,900 s of CPU (build 4,800 s, coverage 5,139 s, mutants 1,827 s, tests
-  1,824 s), so a 2-core machine would need over two hours, over the hard
-  limit. Its run on a free 8-core machine has not been measured. The unit
-  testbenches gained builds at a second crossbar depth and the top level
-  gained tests at 16x8, which is most of the growth.
+- `bash .ci/run` took 3,165 s on 8 cores shared with synthesis and layout
+  runs, against the aim of 30 minutes, and used about 13,000 s of CPU. The
+  tests now also give the coverage, so coverage no longer builds and runs
+  everything a second time, but the coverage-instrumented builds made the
+  build stage dearer (7,038 s of CPU against 4,800 s), so a 2-core machine
+  would still need close to two hours. Its run on a free machine has not
+  been measured.
 - Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port`, `rz_l1` (by 1.1 ps)
   and the crossbar's CU row and glue, with placement wires and port
   budgets, after two rounds of RTL fixes at the L1, the bank and the
@@ -282,16 +282,10 @@ has not been shown on this netlist.
 - The specification states no bound on a refused CU's wait for an owed MSHR,
   so `promo_drain_normal_lane` (a releaser's line given up on the normal lane
   behind its own refused load and then snapshotted by a drain, with the
-  bank's MSHRs full) checks only the watchdog. At 16x8 it passes, with
-  acquires of at most 86 cycles for a given-up line and 162 cycles for a
-  line snapshotted from the WCB. With the bank that still took fill beats in
-  its pipeline and two-entry crosspoints, the given-up case took 240 to 334
-  cycles.
-  At 4x2 the test is marked known: with seed 1 it met its case in 15 of 24
-  rounds but in no round of the given-up kind, which it requires, and it found
-  no data or model error. The likely reason is that the bank's MSHRs now
-  turn over faster, so the releaser's load is no longer refused when its
-  line is given up, but that has not been checked.
+  bank's MSHRs full) checks only the watchdog. To make the case arise at
+  4x2 as well as at 16x8, it now holds memory reads once the bank's MSHRs
+  are full until the drain command, which lengthens its acquires (at most
+  309 cycles for a given-up line at 16x8, 259 to 279 at 4x2).
 - `promo_drain_mshr_full` runs at 4x2 with 400 cycles of memory latency.
   With one-entry crosspoints and the faster fill path, three streaming CUs
   kept at most 63 of the bank's 64 MSHRs busy at 200 cycles.
