@@ -23,13 +23,13 @@ pnr_sources = $(PNR_SOURCES) $(addprefix $(CURDIR)/,$(PNR_SOURCES_$(1)))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
 pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
 
-# Units at a reduced size, through a wrapper with integer parameters
-PNR_UNIT_rz_xbar_2x1 := rz_xbar_layout
-PNR_SOURCES_rz_xbar_2x1 := syn/pnr/rz_xbar_layout.sv
-PNR_PARAMS_rz_xbar_2x1 := NumCu 2 NumBanks 1
+# Units at a reduced size, through the lint wrappers with integer parameters
+PNR_UNIT_rz_xbar_2x1 := rz_xbar_build
+PNR_SOURCES_rz_xbar_2x1 := dv/xbar/rz_xbar_build.sv
+PNR_PARAMS_rz_xbar_2x1 := NumCu 2 NumBanks 1 XbarDepth 1
 PNR_BUDGET_rz_xbar_2x1 := rz_xbar
-PNR_UNIT_rz_scope_detector_4x2x64 := rz_det_layout
-PNR_SOURCES_rz_scope_detector_4x2x64 := syn/pnr/rz_det_layout.sv
+PNR_UNIT_rz_scope_detector_4x2x64 := rz_det_build
+PNR_SOURCES_rz_scope_detector_4x2x64 := dv/det/rz_det_build.sv
 PNR_PARAMS_rz_scope_detector_4x2x64 := NumCu 4 NumBanks 2 DetEntries 64 SyncSlots 2
 
 # Parts with wide ports or tall RAMs are laid out below the default
