@@ -253,8 +253,8 @@ any number of wavefronts, and each wavefront is a thread of requests.
 * Synchronization variables are accessed only with atomics. A plain access
   and an atomic to the same bytes without ordering between them race, and
   the outcome is free.
-* The request holds its fields while ``cu_req_valid_i`` is high and
-  ``cu_req_ready_o`` is low.
+* Once ``cu_req_valid_i`` is high it stays high, with the fields held, until
+  the request is taken.
 
 ``cu_req_ready_o`` comes from a flop, so it never depends on
 ``cu_req_valid_i`` or ``cu_req_i`` in the same cycle. A request is taken at
@@ -352,8 +352,9 @@ Memory model
 
 The reference model decides correctness with a happens-before relation.
 
-* Program order: within one wavefront, a request issued after another
-  request's response is ordered after it.
+* Program order: a request is issued at the edge at which it is taken.
+  Within one wavefront, a request issued after another request's response is
+  ordered after it.
 * Synchronization: a release (a release or acq_rel atomic) synchronizes with
   an acquire (an acquire or acq_rel atomic) that reads its value or a later
   value in its release sequence. The release sequence of a write is the
@@ -383,9 +384,10 @@ The three rules that every run must keep:
    returns the value left by the atomic just before it in that order.
 3. Every request gets exactly one response.
 
-A plain store is also visible to other CUs without any synchronization in
-the end. A WCB line older than the age limit (``WCB_CTRL``) is drained, so an
-atomic spin on a flag written with a plain store finishes.
+While the age drain is enabled, a plain store is also visible to other CUs
+in the end without any synchronization. A WCB line older than the age limit
+(``WCB_CTRL``) is drained, so an atomic spin on a flag written with a plain
+store finishes.
 
 Ordering where requests meet
 ----------------------------
