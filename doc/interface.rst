@@ -339,9 +339,9 @@ request's handshake to its response.
      - Bound
    * - load that misses the L1 and hits the L2
      - 20 cycles
-   * - acquire that is promoted
+   * - acquire atomic or fence that is promoted
      - 48 cycles plus 4 for each dirty line in the releaser's WCB
-   * - acquire that needs no promotion
+   * - acquire atomic that needs no promotion
      - no more than a relaxed atomic to the same bank
 
 In the default build, uniform random L2 hits from all 16 CUs reach at least
@@ -446,6 +446,13 @@ bounded, whatever the other CUs keep sending.
        that was running. A system atomic then waits for at most one MSHR of
        its line.
      - 15 walks
+
+A system-scope atomic with release or acq_rel order also sends a fence to
+every bank before it, and one with acquire or acq_rel order sends a fence to
+every bank after it. Each of these fences and the atomic itself waits for its
+own turn. An acq_rel fence is one walk with one turn. For example, a
+system-scope acq_rel atomic takes three turns at its own bank and two at
+every other bank.
 
 Every walk ahead of a request is bounded by the first row on each set it
 visits. When only system atomics compete for a bank, every walk ahead is one
