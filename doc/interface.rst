@@ -478,7 +478,8 @@ Errors
    * - AXI read with SLVERR or DECERR
      - loads and atomics that need the line get ``err`` set. Writes that were
        waiting for the line are still performed and acknowledged
-     - ``ERR_STATUS.AXI_RD``, with port and address
+     - ``ERR_STATUS.AXI_RD``, with port and address. An error on either or
+       both beats of one read counts as one error
    * - AXI write with SLVERR or DECERR
      - none, because the write was already acknowledged
      - ``ERR_STATUS.AXI_WR``, with port and address
@@ -513,7 +514,9 @@ changes. A write with ``PPROT[0]`` low
 (unprivileged) is refused with ``PSLVERR`` and changes nothing, and a read is
 allowed at any ``PPROT``. An unmapped or misaligned offset answers
 ``PSLVERR``, reads zero and changes nothing. A write to a read-only register
-is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` gives the same map.
+is ignored and answered without an error. Bits that a register does not
+name read zero and ignore writes. The C header ``sw/rz_scc_regs.h`` gives the
+same map.
 
 .. list-table::
    :header-rows: 1
@@ -549,7 +552,9 @@ is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` give
      - 0x0400000C
      - [4:0] high-water mark in lines. The WCB drains while it holds more
        lines than this. Values above 16 act as 16. [31:16] age limit in
-       cycles. A line older than this drains. Zero disables the age drain.
+       cycles. A line older than this drains. Its age counts from the store
+       that opened it, so later stores to the line do not hold it back. Zero
+       disables the age drain.
        Whatever the settings, a store that finds all 16 lines in use drains
        the oldest line.
    * - 0x014
@@ -575,12 +580,15 @@ is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` give
      - 0
      - [0] ``AXI_RD``, [1] ``AXI_WR``, [2] ``ATOMIC``, [3] ``MULTI`` (a
        further error after the first), all write-one-to-clear. Read-only
-       capture of the first error: [10:8] port, [18:16] bank, [27:24] CU
+       capture of the first error: [10:8] port, [18:16] bank, [27:24] CU.
+       A field that the captured kind does not name reads zero (the port of
+       an atomic error, the bank and CU of an AXI error)
    * - 0x024
      - ``ERR_ADDR_LO``
      - RO
      - 0
-     - address of the first error, bits [31:0]
+     - address of the first error, bits [31:0]. It is the byte address of
+       an atomic error and the line address of an AXI error
    * - 0x028
      - ``ERR_ADDR_HI``
      - RO
@@ -595,12 +603,18 @@ is ignored and answered without an error. The C header ``sw/rz_scc_regs.h`` give
      - ``EVT_PROMOTIONS``
      - RW
      - 0
-     - acquires whose response waited on a drain
+     - acquires whose response waited on a drain. An acquire counts once at
+       each bank at which it waited, so an acquire fence that waited at three
+       banks counts three
    * - 0x034
      - ``EVT_DRAIN_CMDS``
      - RW
      - 0
-     - drain commands sent to the L1s
+     - drain commands sent to the L1s. An acquire that needs a CU drained
+       and finds a drain command to that CU already out at the bank waits for
+       it instead of sending another, unless that CU made a wg release at the
+       bank after the command was sent. Then one more command is sent once
+       the first is done
    * - 0x038
      - ``EVT_DET_EVICTIONS``
      - RW
@@ -617,9 +631,11 @@ The first error is captured when ``ERR_STATUS[2:0]`` is zero. Later errors
 set their own bit and ``MULTI`` and leave the capture alone. The capture
 fields and ``ERR_ADDR`` read zero while ``ERR_STATUS[2:0]`` is zero. An error
 that arrives in the same cycle as a write-one-to-clear of its bit leaves the
-bit set. When several
-errors arrive in one cycle, AXI read errors win over AXI write errors, which
-win over atomic errors, and a lower port or bank index wins within a kind.
+bit set. Such an error is judged against the status as the write leaves it,
+so it is captured as the first error when the write clears every set bit of
+[2:0]. When several errors arrive in one cycle, AXI read errors win over AXI
+write errors, which win over atomic errors, and a lower port or bank index
+wins within a kind.
 ``irq_o`` is high while ``ERR_STATUS[2:0] & IRQ_ENABLE[2:0]`` is not zero.
 
 ``ERR_PORT`` and ``ERR_CU`` keep one sticky bit per source beside the

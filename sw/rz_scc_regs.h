@@ -1,4 +1,5 @@
-/* Rizhao-SCC control registers (APB4, 32-bit, byte offsets) */
+/* Rizhao-SCC control registers (APB4, 32-bit, byte offsets). Bits that a
+ * register does not name read as zero and ignore writes. */
 #ifndef RZ_SCC_REGS_H
 #define RZ_SCC_REGS_H
 
@@ -86,8 +87,9 @@
 #define RZ_SCC_ERR_CU_ATOMIC_SHIFT 0u
 #define RZ_SCC_ERR_CU_ATOMIC_MASK  0x0000FFFFu
 
-/* ERR_STATUS. Bits 3:0 are write-one-to-clear, the capture fields read as
- * zero while bits 2:0 are all clear. */
+/* ERR_STATUS. Bits 3:0 are write-one-to-clear. The capture fields read as
+ * zero while bits 2:0 are all clear, and so does a field the captured kind
+ * does not name (PORT of an atomic error, BANK and CU of an AXI error). */
 #define RZ_SCC_ERR_STATUS_RD_ERR_SHIFT  0u
 #define RZ_SCC_ERR_STATUS_RD_ERR_MASK   0x00000001u
 #define RZ_SCC_ERR_STATUS_WR_ERR_SHIFT  1u
@@ -104,7 +106,8 @@
 #define RZ_SCC_ERR_STATUS_CU_SHIFT      24u
 #define RZ_SCC_ERR_STATUS_CU_MASK       0x0F000000u
 
-/* ERR_ADDR_HI */
+/* ERR_ADDR_LO and ERR_ADDR_HI hold the byte address of an atomic error and
+ * the line address of an AXI error. */
 #define RZ_SCC_ERR_ADDR_HI_ADDR_SHIFT 0u
 #define RZ_SCC_ERR_ADDR_HI_ADDR_MASK  0x000000FFu
 
