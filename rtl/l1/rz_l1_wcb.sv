@@ -206,8 +206,8 @@ module rz_l1_wcb
 
   // The aged flags are set a cycle ahead too: a line whose age has reached
   // the limit is past it in the next cycle. An age saturates at all ones,
-  // so a limit of all ones never trips.
-  assign age_limit_on = (cfg_age_limit_i != '0) && (cfg_age_limit_i != '1);
+  // which still reaches a limit of all ones.
+  assign age_limit_on = (cfg_age_limit_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
