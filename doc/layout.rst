@@ -2,12 +2,12 @@ Layout and netlist simulation
 =============================
 
 We take single units through the stock OpenROAD flow on ASAP7, from RTL to a
-routed and filled layout, at 400 MHz (a 2.5 ns clock). Each run is timed at
-the slow corner (WC: SS, 0.63 V, 100 C) for setup and at the fast corner (BC:
-FF, 0.77 V, 25 C) for hold, with parasitics extracted from the routed wires.
-A run passes when every net is routed, the detailed router leaves no DRC
-violation, the setup slack at WC is not negative and the hold slack at BC is
-not negative.
+routed and filled layout, at 400 MHz (a 2.5 ns clock). Each run is timed for
+setup and for hold at both the slow corner (WC: SS, 0.63 V, 100 C) and the
+fast corner (BC: FF, 0.77 V, 25 C), with parasitics extracted from the routed
+wires. A run passes when every net is routed, the detailed router leaves no
+DRC violation, and none of the four slacks (setup and hold at WC and at BC)
+is negative.
 
 Flow
 ----

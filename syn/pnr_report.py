@@ -89,10 +89,10 @@ def report(pnr_dir, run):
     seconds, peak_kb = read_usage(logs)
 
     misses = []
-    if slack[("WC", "max")] < 0:
-        misses.append("WC setup")
-    if slack[("BC", "min")] < 0:
-        misses.append("BC hold")
+    for corner in ("WC", "BC"):
+        for path_delay, check in (("max", "setup"), ("min", "hold")):
+            if slack[(corner, path_delay)] < 0:
+                misses.append(f"{corner} {check}")
     if drc:
         misses.append("DRC")
     if unrouted:
