@@ -131,9 +131,11 @@ formal: $(FORMAL_RESULTS)
 
 # Deliberate one-line faults, each applied to a copy of the tree and run
 # against the one test its row names. Rows settled by a proof or a waiver are
-# listed, not run. A survivor is reported as a known issue,
-# and a row that does not build or runs out of time fails. The rows share this
-# make's job slots through the jobserver.
+# listed, not run. Every other row's result is compared with the outcome its
+# row records: killed must be killed, and a row recorded open (open: reason)
+# must survive, which is reported as a known issue. Any other result fails,
+# as does a row that does not build, runs out of time or lost its line. The
+# rows share this make's job slots through the jobserver.
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 mutants:
@@ -143,10 +145,12 @@ mutants:
 	awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$9 !~ /^(equivalent|waived)/ { print $$1 }' $(MUTANT_TABLE) | \
 	  MUTANT_TABLE=$(MUTANT_TABLE) xargs -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh > $(BUILD)/mutants/results.txt; \
 	sort $(BUILD)/mutants/results.txt | awk '\
-	  / killed in [0-9]+ s$$/ { print "PASS mutant " $$0; next } \
-	  / survived in [0-9]+ s$$/ { print "KNOWN mutant " $$0; next } \
+	  FNR == NR { split($$0, f, "\t"); want[f[1]] = f[9]; next } \
+	  / killed in [0-9]+ s$$/ && want[$$1] == "killed" { print "PASS mutant " $$0; next } \
+	  / survived in [0-9]+ s$$/ && want[$$1] ~ /^open: / { print "KNOWN mutant " $$0; next } \
+	  / (killed|survived) in [0-9]+ s$$/ { print "FAIL mutant " $$0 ", recorded " want[$$1]; bad = 1; next } \
 	  { print "FAIL mutant " $$0; bad = 1 } \
-	  END { exit bad }'; rc=$$?; \
+	  END { exit bad }' $(MUTANT_TABLE) -; rc=$$?; \
 	echo "mutants: $$(grep -c . $(BUILD)/mutants/results.txt) rows in $$(($$(date +%s) - start)) s with $(MUTANT_JOBS) jobs"; \
 	exit $$rc
 
