@@ -603,66 +603,102 @@
   endtask
 
   // Promoted acquire latency against 48 cycles plus 4 per dirty line in the
-  // releaser's WCB
+  // releaser's WCB. Every atomic sample runs first, then every fence sample.
   task test_promo_latency();
     int counts[4] = '{0, 1, 8, 16};
-    int x = 0;
-    int y = 1;
-    int z = (NumCu > 2) ? 2 : 0;
     int sample = 0;
     longint worst[string];
     reg_write("WCB_CTRL", WcbHold);
     promo_quiet_drivers();
 
-    for (int layout = 0; layout < 2; layout++) begin
-      foreach (counts[n]) begin
-        for (int rep = 0; rep < 2; rep++) begin
-          int dirty = counts[n];
-          int flag_bank = (rep * 3) % NumBanks;
-          string layout_name = (layout == 0) ? "spread" : "one_bank";
-          string key = $sformatf("%0d_%s", dirty, layout_name);
-          longint unsigned base = promo_region(32 + sample);
-          longint unsigned flag = bank_line(base, flag_bank, 0);
-          longint unsigned lines[$];
-          bit [63:0] old_value;
-          longint latency;
-          int target = 48 + 4 * dirty;
-          rz_tb_txn t;
-          if (layout == 1 && dirty == 0) continue;
-          sample++;
-          for (int i = 0; i < dirty; i++)
-            lines.push_back((layout == 0) ? bank_line(base, flag_bank + 1 + i, 1 + i)
-                                          : bank_line(base, flag_bank, 1 + i));
-          env.mem.set_word(flag, 0, 8);
-          if (dirty > 0) old_value = memory_word(lines[0]);
-
-          // Flag and lines in the L2, Y's WCB empty
-          access(x, 0, relaxed_load(flag), 0);
-          load_lines(x, 0, lines);
-          access(y, 0, make_fence(RZ_ORD_RELEASE, RZ_SCOPE_AGENT), 0);
-          env.wait_quiet();
-          env.wait_cycles(20);
-
-          store_lines(y, 0, lines);
-          access(y, 0, release_store(RZ_SCOPE_WG, flag, 1), 0);
-          if (dirty > 0) expect_in_wcb(z, 1, lines[0], old_value, "promo_latency");
-          env.wait_cycles(10);
-
-          t = acquire_load(RZ_SCOPE_WG, flag);
-          access(x, 0, t, 0);
-          expect_value(t, 1, "promo_latency");
-          latency = latency_of(t);
-          $display("latency promoted_acquire_%s_bank%0d %0d cycles (target %0d)", key, flag_bank,
-                   latency, target);
-          if (!worst.exists(key) || latency > worst[key]) worst[key] = latency;
-          if (latency > target)
-            tb_error($sformatf("promoted acquire with %0d dirty lines (%s) took %0d cycles, target %0d",
-                               dirty, key, latency, target));
-          load_lines(x, 0, lines);
+    for (int fence = 0; fence < 2; fence++) begin
+      for (int layout = 0; layout < 2; layout++) begin
+        foreach (counts[n]) begin
+          for (int rep = 0; rep < 2; rep++) begin
+            if (layout == 1 && counts[n] == 0) continue;
+            promo_latency_sample(fence, counts[n], layout, (rep * 3) % NumBanks, sample, worst);
+            sample++;
+          end
         end
       end
     end
-    foreach (worst[key]) $display("latency promoted_acquire_%s %0d cycles", key, worst[key]);
+    foreach (worst[key]) $display("latency %s %0d cycles", key, worst[key]);
+  endtask
+
+  // One release by Y and one promoted acquire by X, either an acquire atomic
+  // load of the flag or a relaxed wg read of it followed by an acquire fence
+  task automatic promo_latency_sample(bit fence, int dirty, int layout, int flag_bank, int sample,
+                                      ref longint worst[string]);
+    int x = 0;
+    int y = 1;
+    int z = (NumCu > 2) ? 2 : 0;
+    string form = fence ? "promoted_fence" : "promoted_acquire";
+    string what = fence ? "promoted acquire fence" : "promoted acquire";
+    string layout_name = (layout == 0) ? "spread" : "one_bank";
+    string key = $sformatf("%s_%0d_%s", form, dirty, layout_name);
+    longint unsigned base = promo_region(32 + sample);
+    longint unsigned flag = bank_line(base, flag_bank, 0);
+    longint unsigned lines[$];
+    bit [63:0] old_value;
+    bit [31:0] promotions_before;
+    bit [31:0] promotions_after;
+    longint latency;
+    int target = 48 + 4 * dirty;
+    rz_tb_txn flag_store;
+    rz_tb_txn t;
+    for (int i = 0; i < dirty; i++)
+      lines.push_back((layout == 0) ? bank_line(base, flag_bank + 1 + i, 1 + i)
+                                    : bank_line(base, flag_bank, 1 + i));
+    env.mem.set_word(flag, 0, 8);
+    if (dirty > 0) old_value = memory_word(lines[0]);
+
+    // Flag and lines in the L2, Y's WCB empty
+    access(x, 0, relaxed_load(flag), 0);
+    load_lines(x, 0, lines);
+    access(y, 0, make_fence(RZ_ORD_RELEASE, RZ_SCOPE_AGENT), 0);
+    env.wait_quiet();
+    env.wait_cycles(20);
+    if (fence) reg_read("EVT_PROMOTIONS", promotions_before);
+
+    store_lines(y, 0, lines);
+    flag_store = release_store(RZ_SCOPE_WG, flag, 1);
+    access(y, 0, flag_store, 0);
+    if (dirty > 0) expect_in_wcb(z, 1, lines[0], old_value, key);
+
+    if (fence) begin
+      // A spin loop's last read, which leaves the flag's bank the last one
+      // X sent a request to
+      if (env.cycle < flag_store.rsp_cycle + 40)
+        env.wait_cycles(int'(flag_store.rsp_cycle + 40 - env.cycle));
+      t = make_atomic(RZ_AMO_LOAD, RZ_ORD_RELAXED, RZ_SCOPE_WG, flag, 1'b1, 0, 0);
+      access(x, 0, t, 0);
+      expect_value(t, 1, {key, " relaxed read"});
+      env.wait_cycles(10);
+      t = make_fence(RZ_ORD_ACQUIRE, RZ_SCOPE_WG);
+      access(x, 0, t, 0);
+    end else begin
+      env.wait_cycles(10);
+      t = acquire_load(RZ_SCOPE_WG, flag);
+      access(x, 0, t, 0);
+      expect_value(t, 1, "promo_latency");
+    end
+
+    latency = latency_of(t);
+    $display("latency %s_bank%0d %0d cycles (target %0d)", key, flag_bank, latency, target);
+    if (!worst.exists(key) || latency > worst[key]) worst[key] = latency;
+    if (latency > target)
+      tb_error($sformatf("%s with %0d dirty lines (%s) took %0d cycles, target %0d", what, dirty,
+                         key, latency, target));
+
+    // The fence must have waited on Y's drain, and X must now see Y's lines
+    if (fence) begin
+      env.wait_cycles(4);
+      reg_read("EVT_PROMOTIONS", promotions_after);
+      if (promotions_after != promotions_before + 1)
+        tb_error($sformatf("%s_bank%0d: EVT_PROMOTIONS went from %0d to %0d for one promoted fence",
+                           key, flag_bank, promotions_before, promotions_after));
+    end
+    load_lines(x, 0, lines);
   endtask
 
   // Acquires that need no promotion against a relaxed atomic to the same

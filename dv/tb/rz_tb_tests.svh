@@ -157,6 +157,7 @@ class rz_tb_tests;
       "sys_axi_errors": test_sys_axi_errors();
       "sys_mp_memory": test_sys_mp_memory();
       "reset_sys": test_reset_sys();
+      "wcb_age": test_wcb_age();
       default: begin
         bit found;
         promo_dispatch(name, found);
@@ -844,6 +845,72 @@ class rz_tb_tests;
 
     wait (traffic_done);
     $display("maint flush_cycles %0d invalidate_cycles %0d", worst[0], worst[1]);
+  endtask
+
+  // WCB age drain. Y's plain store to a line that X holds is the only store,
+  // so only the age limit can bring it to the L2, and X must see it by the
+  // end of the window that opens once the line is older than the limit.
+  task test_wcb_age();
+    int limit = arg_int("wcb_age", 65535);
+    int window = 600;
+    int x = 0;
+    int y = 1;
+    longint unsigned line = fresh_line(1);
+    int offset = 8 * int'(rng_below(8));
+    longint unsigned addr = line + longint'(offset);
+    bit [63:0] old_value;
+    bit [63:0] new_value;
+    bit [63:0] seen;
+    longint stored;
+    longint first_seen = -1;
+    int loads = 0;
+    rz_tb_txn store;
+
+    reg_write("WCB_CTRL", {16'(limit), 16'h0010});
+    foreach (env.cus[c]) begin
+      env.cus[c].idle_pct = 0;
+      env.cus[c].gap = 0;
+    end
+    old_value = memory_word(addr);
+    new_value = ~old_value;
+
+    access(x, 0, make_load(line, '1));
+    store = make_store(addr, word_mask(addr, 8), place_word(addr, new_value));
+    access(y, 0, store);
+    stored = store.rsp_cycle;
+
+    // A look at the L2 well before the limit. Seeing the bytes there would
+    // mean that something other than the age drain moved the line.
+    if (limit > 2 * window) begin
+      rz_tb_txn probe = make_load(addr, word_mask(addr, 8));
+      env.wait_cycles(int'(stored + limit - window - env.cycle));
+      access(x, 0, make_fence(RZ_ORD_ACQUIRE, RZ_SCOPE_AGENT), 0);
+      access(x, 0, probe);
+      if (probe.rsp_data[8*offset+:64] != old_value)
+        tb_error($sformatf("wcb_age: 0x%010h reads %016h %0d cycles after the store, before the age limit, so the case was not run",
+                           addr, probe.rsp_data[8*offset+:64], probe.rsp_cycle - stored));
+    end
+    if (env.cycle < stored + limit) env.wait_cycles(int'(stored + limit - env.cycle));
+
+    // Acquire fence and load until the window closes
+    while (env.cycle <= stored + limit + window) begin
+      rz_tb_txn load = make_load(addr, word_mask(addr, 8));
+      access(x, 0, make_fence(RZ_ORD_ACQUIRE, RZ_SCOPE_AGENT), 0);
+      access(x, 0, load);
+      loads++;
+      seen = load.rsp_data[8*offset+:64];
+      if (seen == new_value && first_seen < 0) first_seen = load.rsp_cycle - stored;
+    end
+
+    if (first_seen >= 0)
+      $display("wcb_age: limit %0d cycles, store seen %0d cycles after its response (%0d loads)",
+               limit, first_seen, loads);
+    else
+      $display("wcb_age: limit %0d cycles, store not seen in %0d loads up to %0d cycles after its response",
+               limit, loads, env.cycle - stored);
+    if (seen != new_value)
+      tb_error($sformatf("wcb_age: 0x%010h reads %016h %0d cycles after the store's response, expected %016h with an age limit of %0d",
+                         addr, seen, env.cycle - stored, new_value, limit));
   endtask
 
 `include "rz_tb_sys.svh"
