@@ -1,7 +1,7 @@
   // Cross-CU wg synchronization and the event counters, included in rz_tb_tests
 
   // High-water mark at 16 lines and the longest age limit, so stores stay
-  // in the WCB until a drain
+  // in the WCB until a drain or for 65,535 cycles
   localparam bit [31:0] WcbKeep = 32'hFFFF_0010;
 
   task automatic wg_dispatch(string test, output bit found);
