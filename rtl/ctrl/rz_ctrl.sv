@@ -520,17 +520,32 @@ module rz_ctrl
 
 `ifndef SYNTHESIS
   logic [4:0] high_water_clamped;
+  logic       checked;
 
   assign high_water_clamped = (high_water_q > HighWaterMax) ? HighWaterMax : high_water_q;
 
+  // Checks start after the first reset, because the flops start at random
+  // values and our reset comes from flops that can start low, with no falling
+  // edge to clear them. No reset can give the flag its initial value, hence
+  // the waiver.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+  end
+
+  assign checked = rst_ni && reset_seen_q;
+
   access_after_setup_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       access_q |-> apb_req_i.psel && apb_req_i.penable);
   zero_wait_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       apb_req_i.psel && !apb_req_i.penable |=> apb_rsp_o.pready);
   setup_before_access_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable
       && $stable(
       apb_req_i.paddr
@@ -538,7 +553,7 @@ module rz_ctrl
       apb_req_i.pwrite
   ));
   one_write_select_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!checked) $onehot0(
       {
         write_wcb_q,
         write_maint_q,
@@ -551,27 +566,27 @@ module rz_ctrl
       }
   ));
   capture_when_empty_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       capture |-> (status_kept[ErrAtomic:ErrRead] == '0));
   multi_needs_error_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       any_error |=> (status_q[ErrAtomic:ErrRead] != '0));
   maint_start_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       l1_flush_req_o |-> (maint_state_q == MaintL1) && (l1_done_q == '0));
   flush_done_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       (l1_flush_done_i != '0) |-> (maint_state_q == MaintL1) && !l1_flush_req_o
       && ((l1_flush_done_i & l1_done_q) == '0));
   bank_done_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       (bank_maint_done_i != '0) |-> (maint_state_q == MaintBanks) && !bank_maint_req_o
       && ((bank_maint_done_i & bank_done_q) == '0));
   inval_in_finish_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       l1_inval_req_o |-> (maint_state_q == MaintFinish) && maint_invalidate_q);
   high_water_out_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checked)
       cfg_wcb_high_water_o == high_water_clamped);
 `endif
 
