@@ -5,7 +5,9 @@
 // address and source and raises irq_o when enabled. It also sequences the
 // maintenance command (every L1 drains its WCB, then every bank runs a full
 // walk that ends on its memory-port drain) and sums the detector events of all
-// banks into three wrapping counters that software can preset.
+// banks into three wrapping counters that software can preset. The top gives
+// it a reset of its own that asserts and releases just after clock edges, so
+// PREADY, PRDATA and PSLVERR never change between edges.
 module rz_ctrl
   import rz_pkg::*;
 #(

@@ -1,8 +1,9 @@
 // Rizhao-SCC top: NUM_CU L1s, the crossbar, NUM_BANKS L2 banks, the memory
 // ports (one per two banks) and the control block on one clock. Port p
-// serves banks 2p and 2p+1. Every ready on the block boundary is held low
-// until one cycle after the internal reset releases, so no transfer is
-// accepted while any logic behind a port is still in reset.
+// serves banks 2p and 2p+1. Every CU and AXI ready on the block boundary is
+// held low until one cycle after the internal reset releases, so no transfer
+// is accepted while any logic behind a port is still in reset. The control
+// block has a later reset of its own, and PREADY is low while it is in reset.
 module rz_scc
   import rz_pkg::*;
 #(
@@ -42,12 +43,14 @@ module rz_scc
 
   // Reset
   logic rst_n;
+  logic ctrl_rst_n;
   logic port_enable_q;
 
   rz_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_no     (rst_n),
+      .ctrl_rst_no(ctrl_rst_n)
   );
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -116,7 +119,7 @@ module rz_scc
   axi_req_t            port_axi_req     [NumPorts];
 
   // Control
-  apb_rsp_t            ctrl_apb_rsp;
+  logic                ctrl_irq;
   logic [4:0]          cfg_wcb_high_water;
   logic [15:0]         cfg_wcb_age_limit;
 
@@ -283,10 +286,10 @@ module rz_scc
       .apb_rsp_t(apb_rsp_t)
   ) u_ctrl (
       .clk_i               (clk_i),
-      .rst_ni              (rst_n),
+      .rst_ni              (ctrl_rst_n),
       .apb_req_i           (apb_req_i),
-      .apb_rsp_o           (ctrl_apb_rsp),
-      .irq_o               (irq_o),
+      .apb_rsp_o           (apb_rsp_o),
+      .irq_o               (ctrl_irq),
       .cfg_wcb_high_water_o(cfg_wcb_high_water),
       .cfg_wcb_age_limit_o (cfg_wcb_age_limit),
       .port_rd_err_valid_i (port_rd_err_valid),
@@ -307,15 +310,16 @@ module rz_scc
       .event_evict_pending_i  (event_evict_pending)
   );
 
-  // An APB access is held off until the ports are enabled
-  always_comb begin
-    apb_rsp_o = ctrl_apb_rsp;
-    apb_rsp_o.pready = ctrl_apb_rsp.pready && port_enable_q;
-  end
+  // The control block enters reset two or three edges after rst_ni falls, so
+  // irq_o is held low by the enable flop, which clears with rst_ni. It then
+  // shows no short pulse when the control block's flops clear.
+  assign irq_o = ctrl_irq && port_enable_q;
 
 `ifndef SYNTHESIS
   ready_low_in_reset_a :
-  assert property (@(posedge clk_i) !rst_n |-> (cu_req_ready_o == '0) && !apb_rsp_o.pready);
+  assert property (@(posedge clk_i) !rst_n |-> (cu_req_ready_o == '0));
+  pready_low_in_ctrl_reset_a :
+  assert property (@(posedge clk_i) !ctrl_rst_n |-> !apb_rsp_o.pready);
 `endif
 
 endmodule
