@@ -698,23 +698,70 @@ setup phase leaves 0x00000001.
 Reset
 -----
 
-``rst_ni`` resets the whole block, which is one clock domain. It asserts
-asynchronously and is released inside the block through a two-stage
-synchronizer. While the block is in reset, every valid and ready output is
-low, so no port accepts or starts a transfer.
+``rst_ni`` resets the whole block, which is one clock domain. Its assertion
+resets the L1s, the crossbar, the banks and the memory ports at once, with or
+without a clock, and its release reaches them through a two-stage
+synchronizer. Counting the first rising edge of ``clk_i`` at which ``rst_ni``
+is high as edge 1, that reset releases at edge 2 and every CU and AXI port
+may raise its ready after edge 3. The first transfer on a CU request port or
+an AXI response channel can complete at edge 4. AXI request channels start
+only when traffic needs them. From the assertion of ``rst_ni`` through edge
+3, every valid and ready output of these ports is low, so none of them
+accepts or starts a transfer.
 
-Counting the first rising edge of ``clk_i`` at which ``rst_ni`` is high as
-edge 1, the internal reset releases at edge 2 and every port may raise its
-ready after edge 3. The first transfer on a CU request port, an AXI response
-channel or the APB port can complete at edge 4. AXI request channels start
-only when traffic needs them.
+The control block, which holds the APB port and the registers, takes its
+reset from two more flops that sample the synchronized reset. It therefore
+enters and leaves reset just after rising edges of ``clk_i``, and
+``PREADY``, ``PRDATA`` and ``PSLVERR`` change only just after rising edges,
+whatever the timing of ``rst_ni``. We call the rising edges after ``rst_ni``
+falls E1, E2 and E3.
 
-The APB master need not be reset with the block. A transfer whose setup
-phase is sampled at edge 2, or which is in its access phase when
-``rst_ni`` is asserted, is not lost. ``PREADY`` stays low until edge 4, and
-the transfer completes there against the registers as they are after the
-reset. For example, a read whose setup phase is sampled at edge 2 ends at
-edge 4 after one wait state and returns the reset value.
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - CU and AXI ports
+     - APB port
+   * - Logic behind the port enters reset
+     - when ``rst_ni`` falls
+     - just after E2, or just after E3 when ``rst_ni`` falls within a setup
+       time of E1
+   * - Logic behind the port leaves reset
+     - just after edge 2
+     - just after edge 4
+   * - First transfer can complete
+     - edge 4
+     - edge 6
+
+The APB master need not be reset with the block. An access phase that ends
+at E1 or E2 completes normally, against the registers as they were before
+the reset. A read returns their values, and a write takes effect and is then
+lost to the reset. An access phase that ends at E3 completes in the same way
+if the control block enters reset only after E3, and waits otherwise. Every
+other transfer that is under way at the reset, or whose setup phase is
+sampled while the control block is in reset or at edges 1 to 4, is not lost.
+``PREADY`` stays low, and the transfer completes at edge 6 against the
+registers as they are after the reset.
+
+For example, software has written 0x00000010 to ``WCB_CTRL``, and
+``rst_ni`` is held low for several cycles. A read of ``WCB_CTRL`` whose
+access phase ends at E2 returns 0x00000010. A read whose setup phase is
+sampled at edge 2 waits with ``PREADY`` low at edges 3, 4 and 5, and ends at
+edge 6 with the reset value 0x0400000C.
+
+``irq_o`` falls with ``rst_ni``, without a clock, and stays low after the
+reset until ``ERR_STATUS[2:0] & IRQ_ENABLE[2:0]`` is not zero again.
+
+Unlike the rest of the block, the control block needs a running clock to
+enter reset. At power-up its flops start undefined, and so do ``PREADY``,
+``PRDATA`` and ``PSLVERR``. They are defined once ``clk_i`` has made three
+rising edges with ``rst_ni`` low, or two if the clock starts only after
+``rst_ni`` rises, and the APB master must keep ``PSEL`` low until then.
+
+A write of ``MAINT_CMD`` that completes between the assertion of ``rst_ni``
+and the control block's reset starts a command for units that are already in
+reset. The command is lost, and the control block forgets it when it
+resets, so ``BUSY`` reads zero after the reset.
 
 A reset in mid-traffic abandons every outstanding request without a
 response, loses the contents of the L1s, the WCBs and dirty L2 lines, and
