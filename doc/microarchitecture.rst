@@ -13,9 +13,24 @@ Units
    CU ports ──> rz_l1 (x NUM_CU) ──> rz_xbar ──> rz_l2_bank (x NUM_BANKS) ──> rz_mem_port (x max(1, NUM_BANKS/2)) ──> AXI4
                                                                  rz_ctrl <── APB4
 
-Every unit runs on ``clk_i`` and the synchronized reset from ``rz_reset_sync``.
-The top holds every ready on its boundary low until one cycle after that
-reset releases.
+Every unit except the control block runs on ``clk_i`` and the synchronized
+reset from ``rz_reset_sync``. The top holds every CU and AXI ready low until
+one cycle after that reset releases, with an enable flop on the same reset,
+and holds ``irq_o`` low with the same flop.
+
+The control block runs on a second output of ``rz_reset_sync``, two flops
+with no reset of their own that sample the synchronized reset. It enters
+reset two or three edges after ``rst_ni`` falls and leaves it two edges
+after the other units, in both cases just after a clock edge. We do this
+because the APB master need not be reset with the block, and an
+asynchronous clear of the response flops could change ``PREADY`` or
+``PRDATA`` inside the master's setup window. ``PREADY`` is the control
+block's own access flop, which is low while the block is in reset, so the
+top does not gate it. The interface specification gives the edges and the
+outcome of a transfer that meets a reset. While the control block is in
+reset after the others have left it, its outputs to the units hold their
+reset values, so the L1s see the reset configuration and no maintenance
+request.
 
 Address map
 -----------
@@ -105,10 +120,16 @@ request buffer, so a request accepted in a cycle in which a fill takes the
 front end waits there. The control block decodes an APB access in its setup
 phase, so ``pready``, ``prdata`` and ``pslverr`` in the access phase come
 from flops too. An access phase whose setup phase the control block did not
-see (it fell into reset) is decoded then and answered one cycle later with
-one wait state, so the bus never hangs. The top
-still ANDs the block's readies with its own enable flop, as described under
-Units.
+see (it fell into the control block's reset) is decoded then and answered
+one cycle later, so the bus never hangs. Only the APB request and flops of
+the control block feed those three flops. Every input from another unit
+enters a control-block flop first. The error valids, addresses and event
+pulses have input flops, and flush done and maintenance done go into the
+maintenance state. Those units are cleared by ``rst_ni`` while the control
+block still runs for two or three edges, so one of these flops may catch an
+input as it changes, and it then has a whole cycle to settle before it can
+reach the response. The top still ANDs the CU and AXI readies with its own
+enable flop, as described under Units, but not ``pready``.
 
 Credits
 ~~~~~~~
@@ -135,7 +156,7 @@ one flit per cycle and an L1 takes one response per cycle.
 Counted this way, a slot is always either a credit at the sender, a flit in
 the sender's output register, the wire or the crosspoint buffer, or a
 credit on its way back. A reset clears all of them together, because the
-block has one reset.
+L1s, the crossbar and the banks share one reset.
 
 The credit loop of a one-entry normal lane is longer than before the
 boundary registers. A flit leaves the L1's output register, is written into
