@@ -212,15 +212,20 @@ hold time is left to the clock uncertainty.
 ``syn/budget.tcl`` holds the rule and the class of every port, and
 ``rz_budget_apply <unit> <clock>`` sets the delays. It stops with an error
 when a port of the unit has no class or matches two, so a new port cannot
-go untimed. A layout flow can source the same file. The reset (``rst_ni``)
-comes from the reset synchronizer's flop and reaches asynchronous flop pins,
-so it is flop on both sides and timed by the recovery checks. ``bank_index_i``
+go untimed. A layout flow can source the same file. Every unit's reset
+(``rst_ni``) comes from a flop of the reset synchronizer (``rst_no``, or
+``ctrl_rst_no`` for the control block) and reaches asynchronous flop pins,
+so it is flop on both sides and timed by the recovery checks. The control
+block's reset also clears its APB response flops. OpenSTA does not time
+through clear arcs, so no run checks how soon after the edge ``apb_rsp_o``
+settles when that reset asserts. ``bank_index_i``
 is tied to a constant at the top level and is a false path, as are the
 index inputs of the crossbar's parts.
 
 Outside the block, the CUs, the AXI slaves and the APB master are taken to
-register their side, and the few gates in ``rz_scc`` that hold the block's
-readies low until reset ends are not counted.
+register their side, and the few gates in ``rz_scc`` that hold the CU and
+AXI readies and ``irq_o`` low until reset ends are not counted. The block's
+``rst_ni`` is asynchronous and reaches only the synchronizer's clear pins.
 
 .. list-table::
    :header-rows: 1
@@ -243,6 +248,9 @@ readies low until reset ends are not counted.
    * - ``rz_ctrl``
      - ``apb_req_i``, ``irq_o``
      - logic
+   * - ``rz_reset_sync``
+     - ``rst_ni``
+     - flop
 
 The ports between units are listed below with the driving unit first. The
 shares are in percent of the cycle. Where the table gives logic for a side
@@ -303,6 +311,8 @@ on the other side gets the smaller share, which it meets with room to spare.
    ``rz_ctrl``, ``l1_flush_req_o``, flop, ``rz_l1``, ``flush_req_i``, logic, 25, 65
    ``rz_ctrl``, ``l1_inval_req_o``, flop, ``rz_l1``, ``inval_req_i``, logic, 25, 65
    ``rz_l1``, ``flush_done_o``, flop, ``rz_ctrl``, ``l1_flush_done_i``, logic, 25, 65
+   ``rz_reset_sync``, ``rst_no``, flop, every unit but ``rz_ctrl``, ``rst_ni``, flop, 45, 45
+   ``rz_reset_sync``, ``ctrl_rst_no``, flop, ``rz_ctrl``, ``rst_ni``, flop, 45, 45
 
 The crossbar's parts have budgets of their own for their timing runs. A part
 port wired straight to a crossbar port takes that port's class. Each part

@@ -188,6 +188,15 @@ dict set rz_budget_ports rz_ctrl {
   event_evict_pending_i   flop  flop
 }
 
+# Both resets leave flops and reach clear pins in the units. The block's
+# rst_ni is asynchronous, so its class only sets the delay to the
+# synchronizer's own clear pins.
+dict set rz_budget_ports rz_reset_sync {
+  rst_ni      flop flop
+  rst_no      flop flop
+  ctrl_rst_no flop flop
+}
+
 # Table entry of a port of the unit: its prefix, own and far class
 proc rz_budget_entry {unit name} {
   global rz_budget_ports
