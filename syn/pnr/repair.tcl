@@ -18,11 +18,19 @@ proc rz_reference_ports { } {
   }
   set_propagated_clock [get_clocks clk]
   sta::with_output_to_variable ::rz_latency_report { report_clock_latency -clocks clk }
-  if { ![regexp -line {^\s*[-0-9.]+\s+network latency (\S+)$} $::rz_latency_report -> pin] } {
-    error "no clock sink of clk in:\n$::rz_latency_report"
-  }
-  puts "Port delays from the clock at $pin"
   uplevel #0 [list source $::env(PNR_BUDGET)]
   uplevel #0 [list source $::env(PNR_PORTS)]
+
+  # A part with no flop or RAM (the L1's sequencer) has no tree, so its
+  # ports are timed from the clock port, which is then exact.
+  if { ![regexp -line {^\s*[-0-9.]+\s+network latency (\S+)$} $::rz_latency_report -> pin] } {
+    if { [llength [all_registers]] != 0 } {
+      error "no clock sink of clk in:\n$::rz_latency_report"
+    }
+    puts "Port delays from the clock port, because the part has no clock sink"
+    rz_port_delays ""
+    return
+  }
+  puts "Port delays from the clock at $pin"
   rz_port_delays [get_pins $pin]
 }
