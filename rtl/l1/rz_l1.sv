@@ -31,7 +31,7 @@ module rz_l1
     // Request network
     output logic                xreq_valid_o,
     output xreq_t               xreq_o,
-    output logic [BankW-1:0]    xreq_bank_o,
+    output logic [NumBanks-1:0] xreq_banks_o,
     output rz_lane_e            xreq_lane_o,
     input  logic [NumBanks-1:0] xreq_credit_normal_i,
     input  logic [NumBanks-1:0] xreq_credit_reserved_i,
@@ -598,7 +598,7 @@ module rz_l1
       .miss_send_idx_o       (miss_send_idx),
       .xreq_valid_o          (xreq_valid_o),
       .xreq_o                (xreq_o),
-      .xreq_bank_o           (xreq_bank_o),
+      .xreq_banks_o          (xreq_banks_o),
       .xreq_lane_o           (xreq_lane_o),
       .xreq_credit_normal_i  (xreq_credit_normal_i),
       .xreq_credit_reserved_i(xreq_credit_reserved_i)

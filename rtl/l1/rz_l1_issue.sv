@@ -3,9 +3,9 @@
 // snapshot lines that may take the reserved lane. Each cycle one bank with a
 // credit for its head is picked round-robin into the pick register, which
 // takes the credit, and the flit is read from the WCB or the miss table into
-// the output register in the next cycle. A drain line takes the normal lane
-// only when nothing but drain traffic is outstanding on the normal lane to
-// its bank.
+// the output register in the next cycle. When the pick is a fence copy, every
+// other bank whose normal head is a copy of the same fence and can send joins
+// it, so that flit goes to several banks.
 module rz_l1_issue
   import rz_pkg::*;
   import rz_l1_pkg::*;
@@ -51,7 +51,7 @@ module rz_l1_issue
     // Request network
     output logic                   xreq_valid_o,
     output xreq_t                  xreq_o,
-    output logic [BankW-1:0]       xreq_bank_o,
+    output logic [NumBanks-1:0]    xreq_banks_o,
     output rz_lane_e               xreq_lane_o,
     input  logic [NumBanks-1:0]    xreq_credit_normal_i,
     input  logic [NumBanks-1:0]    xreq_credit_reserved_i
@@ -237,6 +237,7 @@ module rz_l1_issue
   logic [NumBanks-1:0] head_write;
   logic [NumBanks-1:0] head_blocked;
   logic [NumBanks-1:0] head_fence;
+  logic [NumBanks-1:0] head_copy;
   rz_order_e           head_fence_order[NumBanks];
   logic [NumBanks-1:0] send_done;
   logic [NumBanks-1:0] send_drain_reserved;
@@ -250,6 +251,7 @@ module rz_l1_issue
       head_blocked[bank] = head_write[bank] ? wcb_hazard_i[normal_head[bank].wcb_idx] :
           miss_hazard_i[normal_head[bank].miss_idx];
       head_fence[bank] = miss_bank_fence_i[normal_head[bank].miss_idx];
+      head_copy[bank] = normal_head[bank].req_valid && !head_write[bank] && head_fence[bank];
       if (miss_entry_i[normal_head[bank].miss_idx].kind == MISS_FENCE) begin
         head_fence_order[bank] = miss_entry_i[normal_head[bank].miss_idx].order;
       end else if (miss_entry_i[normal_head[bank].miss_idx].release_fence) begin
@@ -262,6 +264,8 @@ module rz_l1_issue
           drain_valid[bank];
       send_normal[bank] = !send_done[bank] && !send_drain_reserved[bank] &&
           credit_normal[bank] && normal_valid[bank] && !head_blocked[bank];
+      // A drain line takes the normal lane only when nothing but drain traffic is
+      // outstanding on the normal lane to its bank
       send_drain_normal[bank] = !send_done[bank] && !send_drain_reserved[bank] &&
           credit_normal[bank] && !normal_valid[bank] && !busy_i[bank] && drain_valid[bank];
       bank_request[bank] = send_done[bank] || send_drain_reserved[bank] || send_normal[bank] ||
@@ -305,9 +309,39 @@ module rz_l1_issue
   assign win_fence = head_fence[winner];
   assign win_fence_order = head_fence_order[winner];
 
+  // Fence groups
+  // Copies of one fence that can all send leave as one flit. Each row holds
+  // the banks that would join if that row's bank won, worked out in parallel
+  // with the arbiter, so only an AND-OR with the grant follows it.
+  logic [NumBanks-1:0] copy_send;
+  logic [NumBanks-1:0] group_row[NumBanks];
+  logic [NumBanks-1:0] join_bank;
+  logic [NumBanks-1:0] pick_banks;
+
+  assign copy_send = send_normal & head_copy;
+
+  always_comb begin
+    for (int unsigned row = 0; row < NumBanks; row++) begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        group_row[row][bank] = (row != bank) && copy_send[row] && copy_send[bank] &&
+            (normal_head[row].miss_idx == normal_head[bank].miss_idx);
+      end
+    end
+  end
+
+  always_comb begin
+    join_bank = '0;
+    for (int unsigned row = 0; row < NumBanks; row++) begin
+      join_bank = join_bank | ({NumBanks{bank_grant[row]}} & group_row[row]);
+    end
+  end
+
+  assign pick_banks = bank_grant | join_bank;
+
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      take_normal[bank] = bank_grant[bank] && (send_normal[bank] || send_drain_normal[bank]);
+      take_normal[bank] = (bank_grant[bank] && (send_normal[bank] || send_drain_normal[bank])) ||
+          join_bank[bank];
       take_reserved[bank] = bank_grant[bank] && (send_done[bank] || send_drain_reserved[bank]);
     end
   end
@@ -319,7 +353,7 @@ module rz_l1_issue
   // order, scope) do not change while the request is on its way. The fence
   // step and its order can change, so they are taken at the pick.
   logic                pick_valid_q;
-  logic [BankW-1:0]    pick_bank_q;
+  logic [NumBanks-1:0] pick_bank_q;
   rz_lane_e            pick_lane_q;
   logic                pick_done_q;
   logic                pick_write_q;
@@ -342,7 +376,7 @@ module rz_l1_issue
     end else begin
       pick_valid_q <= winner_valid;
       if (winner_valid) begin
-        pick_bank_q        <= winner;
+        pick_bank_q        <= pick_banks;
         pick_lane_q        <= win_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
         pick_done_q        <= send_done[winner];
         pick_write_q       <= win_write;
@@ -403,10 +437,10 @@ module rz_l1_issue
   end
 
   // Output register
-  logic             out_valid_q;
-  logic [BankW-1:0] out_bank_q;
-  rz_lane_e         out_lane_q;
-  xreq_t            out_flit_q;
+  logic                out_valid_q;
+  logic [NumBanks-1:0] out_bank_q;
+  rz_lane_e            out_lane_q;
+  xreq_t               out_flit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,7 +463,7 @@ module rz_l1_issue
 
   assign xreq_valid_o = out_valid_q;
   assign xreq_o = out_flit_q;
-  assign xreq_bank_o = out_bank_q;
+  assign xreq_banks_o = out_bank_q;
   assign xreq_lane_o = out_lane_q;
 
   // Send events and pops
@@ -442,8 +476,8 @@ module rz_l1_issue
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      normal_pop[bank] = bank_grant[bank] && send_normal[bank] &&
-          (!head_write[bank] || !normal_head[bank].req_valid);
+      normal_pop[bank] = (bank_grant[bank] && send_normal[bank] &&
+          (!head_write[bank] || !normal_head[bank].req_valid)) || join_bank[bank];
       drain_pop[bank] = bank_grant[bank] && (send_drain_reserved[bank] || send_drain_normal[bank]);
       done_sent_o[bank] = bank_grant[bank] && send_done[bank];
     end
@@ -504,6 +538,31 @@ module rz_l1_issue
   descriptor_nonempty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       normal_push_i != '0 |-> normal_desc_i.write_valid || normal_desc_i.req_valid);
+
+  // Bank mask of a flit
+  banks_nonempty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xreq_valid_o |-> (xreq_banks_o != '0));
+  banks_group_fence_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xreq_valid_o && !$onehot(xreq_banks_o) |->
+      (xreq_lane_o == RZ_LANE_NORMAL) && (xreq_o.kind == RZ_XREQ_FENCE));
+  banks_credit_taken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xreq_valid_o |-> (xreq_banks_o == ((xreq_lane_o == RZ_LANE_NORMAL) ? $past(take_normal, 2) :
+      $past(take_reserved, 2))));
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_group_assert
+    join_same_fence_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        join_bank[bank] |-> winner_valid && copy_send[winner] && copy_send[bank] &&
+        (normal_head[bank].miss_idx == win_miss));
+    group_complete_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        winner_valid && copy_send[winner] && copy_send[bank] &&
+        (normal_head[bank].miss_idx == win_miss) |-> pick_banks[bank]);
+    join_takes_and_pops_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        join_bank[bank] |-> take_normal[bank] && normal_pop[bank] && !bank_grant[bank]);
+  end
 `endif
 
 endmodule
