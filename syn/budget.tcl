@@ -32,7 +32,7 @@ dict set rz_budget_ports rz_l1 {
   cu_rsp_o               logic flop
   xreq_valid_o           flop  logic
   xreq_o                 flop  flop
-  xreq_bank_o            flop  logic
+  xreq_banks_o           flop  logic
   xreq_lane_o            flop  logic
   xreq_credit_normal_i   flop  flop
   xreq_credit_reserved_i flop  flop
