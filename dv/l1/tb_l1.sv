@@ -35,7 +35,7 @@ module tb_l1;
   rz_cu_rsp_t          cu_rsp;
   logic                xreq_valid;
   rz_xreq_t            xreq;
-  logic [BankW-1:0]    xreq_bank;
+  logic [NumBanks-1:0] xreq_banks;
   rz_lane_e            xreq_lane;
   logic [NumBanks-1:0] credit_normal;
   logic [NumBanks-1:0] credit_reserved;
@@ -59,7 +59,7 @@ module tb_l1;
       .cu_rsp_o              (cu_rsp),
       .xreq_valid_o          (xreq_valid),
       .xreq_o                (xreq),
-      .xreq_bank_o           (xreq_bank),
+      .xreq_banks_o          (xreq_banks),
       .xreq_lane_o           (xreq_lane),
       .xreq_credit_normal_i  (credit_normal),
       .xreq_credit_reserved_i(credit_reserved),
@@ -105,6 +105,7 @@ module tb_l1;
   bit  hold_acquires = 0;
   int  hold_acquire_cycles = 0;
   int  fence_spread = 0;
+  int  hold_normal_bank = -1;
 
   // ---------------------------------------------------------------------
   // Address map of the random tests
@@ -550,14 +551,19 @@ module tb_l1;
   longint first_read_answered = -1;
 
   // Flit and answer logs for the ordering checks
+  // One record per bank copy. banks is the flit's whole mask, and
+  // free_normal the banks whose normal lane had a free slot for it.
   typedef struct {
-    longint        cycle;
-    rz_xreq_kind_e kind;
-    int            bank;
-    int            id;
-    rz_order_e     order;
-    rz_scope_e     scope;
-    logic [63:0]   operand;
+    longint              cycle;
+    rz_xreq_kind_e       kind;
+    rz_lane_e            lane;
+    int                  bank;
+    logic [NumBanks-1:0] banks;
+    logic [NumBanks-1:0] free_normal;
+    int                  id;
+    rz_order_e           order;
+    rz_scope_e           scope;
+    logic [63:0]         operand;
   } flit_rec_t;
 
   typedef struct {
@@ -587,18 +593,48 @@ module tb_l1;
     return reserved_pulsed[bank].size();
   endfunction
 
+  int fence_group_flits = 0;
+  int fence_single_flits = 0;
+
+  function automatic bit normal_slot_free(int bank);
+    return normal_buffer[bank].size() + normal_return[bank].size() + unusable_pulses(bank, RZ_LANE_NORMAL) <
+        NormalDepth;
+  endfunction
+
+  // A flit goes to every bank in its mask. Only a normal-lane fence may name
+  // more than one bank, and each copy needs a slot of its own bank.
   task automatic take_flit();
+    int                  copies;
+    logic [NumBanks-1:0] free_normal;
+    copies = $countones(xreq_banks);
+    checks++;
+    if (copies == 0) fail("flit with an empty bank mask");
+    if (copies > 1 && !(xreq_lane == RZ_LANE_NORMAL && xreq.kind == RZ_XREQ_FENCE)) begin
+      fail($sformatf("%s flit on lane %s sent to banks %b", xreq.kind.name(), xreq_lane.name(), xreq_banks));
+    end
+    if (xreq.kind == RZ_XREQ_FENCE) begin
+      if (copies > 1) fence_group_flits++;
+      else fence_single_flits++;
+    end
+    for (int bank = 0; bank < NumBanks; bank++) free_normal[bank] = normal_slot_free(bank);
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (xreq_banks[bank]) take_copy(bank, free_normal);
+    end
+  endtask
+
+  task automatic take_copy(input int bank, input logic [NumBanks-1:0] free_normal);
     flit_t  flit;
     longint line;
-    int     bank;
     flit.flit = xreq;
     flit.lane = xreq_lane;
-    bank = int'(xreq_bank);
     begin
       flit_rec_t rec;
       rec.cycle = cycle;
       rec.kind = xreq.kind;
+      rec.lane = xreq_lane;
       rec.bank = bank;
+      rec.banks = xreq_banks;
+      rec.free_normal = free_normal;
       rec.id = int'(xreq.id);
       rec.order = xreq.order;
       rec.scope = xreq.scope;
@@ -606,10 +642,6 @@ module tb_l1;
       flit_log.push_back(rec);
     end
     line = longint'(xreq.addr) >> 6;
-    if (bank >= NumBanks) begin
-      fail("flit for a bank out of range");
-      return;
-    end
     // A slot is a flit in the buffer, a credit not yet returned, or a
     // returned credit that the L1 cannot have used yet: a pulse decided at
     // edge d is registered at d + 1, picked from at the earliest in the
@@ -934,6 +966,7 @@ module tb_l1;
       due = reserved_return[bank][0];
     end
     if (due > cycle) return 0;
+    if (lane == RZ_LANE_NORMAL && bank == hold_normal_bank) return 0;
     if (pulse_on_send) begin
       if (!send && cycle - due < longint'(pulse_hold_max)) return 0;
     end else if ($urandom_range(99, 0) < credit_stall_pct) begin
@@ -980,7 +1013,9 @@ module tb_l1;
         flush_dones++;
       end
       if (xreq_valid) begin
-        if (xreq.kind == RZ_XREQ_ATOMIC && is_acquire(xreq.order)) acquire_id[xreq_bank][xreq.id] = 1;
+        if (xreq.kind == RZ_XREQ_ATOMIC && is_acquire(xreq.order)) begin
+          for (int b = 0; b < NumBanks; b++) if (xreq_banks[b]) acquire_id[b][xreq.id] = 1;
+        end
         take_flit();
       end
       bank_step();
@@ -1024,8 +1059,8 @@ module tb_l1;
       for (int bank = 0; bank < NumBanks; bank++) begin
         bit send_normal;
         bit send_reserved;
-        send_normal = xreq_valid && (int'(xreq_bank) == bank) && (xreq_lane == RZ_LANE_NORMAL);
-        send_reserved = xreq_valid && (int'(xreq_bank) == bank) && (xreq_lane == RZ_LANE_RESERVED);
+        send_normal = xreq_valid && xreq_banks[bank] && (xreq_lane == RZ_LANE_NORMAL);
+        send_reserved = xreq_valid && xreq_banks[bank] && (xreq_lane == RZ_LANE_RESERVED);
         next_credit_normal[bank] = return_pulse(bank, RZ_LANE_NORMAL, send_normal);
         next_credit_reserved[bank] = return_pulse(bank, RZ_LANE_RESERVED, send_reserved);
         if (next_credit_normal[bank] && send_normal) pulses_at_send[0]++;
@@ -1691,6 +1726,209 @@ module tb_l1;
     expect_true(pulses_at_send[1] >= 4, "too few reserved credits returned in a send cycle");
   endtask
 
+  // Fence groups
+  // Checks the copies of one fence step sent in [from_cycle, to_cycle), with
+  // no other fence in that window and nothing else in the bank queues. Every
+  // bank gets one copy, and a bank left out of a flit while its copy is owed
+  // must have had no free normal slot, or a reserved-lane flit that leaves
+  // before its copy. Returns the number of flits and the first flit's mask,
+  // its free slots and the banks that a reserved send kept out of it.
+  task automatic check_fence_copies(input longint from_cycle, input longint to_cycle, input string what,
+                                    output int flits, output logic [NumBanks-1:0] first_banks,
+                                    output logic [NumBanks-1:0] first_free,
+                                    output logic [NumBanks-1:0] first_reserved);
+    int     copies[NumBanks];
+    longint copy_cycle[NumBanks];
+    longint flit_cycles[$];
+    int     id;
+    flits = 0;
+    first_banks = '0;
+    first_free = '0;
+    first_reserved = '0;
+    id = -1;
+    for (int b = 0; b < NumBanks; b++) begin
+      copies[b] = 0;
+      copy_cycle[b] = Never;
+    end
+    foreach (flit_log[i]) begin
+      if (flit_log[i].kind != RZ_XREQ_FENCE || flit_log[i].cycle < from_cycle || flit_log[i].cycle >= to_cycle) continue;
+      if (id < 0) id = flit_log[i].id;
+      expect_true(flit_log[i].id == id, $sformatf("%s: fence copies of entries %0d and %0d in one window", what, id,
+                                                  flit_log[i].id));
+      copies[flit_log[i].bank]++;
+      copy_cycle[flit_log[i].bank] = flit_log[i].cycle;
+      if (flit_cycles.size() == 0 || flit_cycles[$] != flit_log[i].cycle) flit_cycles.push_back(flit_log[i].cycle);
+    end
+    flits = flit_cycles.size();
+    for (int b = 0; b < NumBanks; b++) begin
+      expect_true(copies[b] == 1, $sformatf("%s: %0d copies to bank %0d", what, copies[b], b));
+    end
+    foreach (flit_cycles[k]) begin
+      logic [NumBanks-1:0] banks;
+      logic [NumBanks-1:0] free;
+      banks = '0;
+      free = '0;
+      foreach (flit_log[i]) begin
+        if (flit_log[i].kind == RZ_XREQ_FENCE && flit_log[i].cycle == flit_cycles[k]) begin
+          banks = flit_log[i].banks;
+          free = flit_log[i].free_normal;
+        end
+      end
+      if (k == 0) begin
+        first_banks = banks;
+        first_free = free;
+      end
+      for (int b = 0; b < NumBanks; b++) begin
+        bit reserved_between;
+        if (banks[b] || !free[b] || copy_cycle[b] <= flit_cycles[k]) continue;
+        reserved_between = 0;
+        foreach (flit_log[i]) begin
+          if (flit_log[i].lane == RZ_LANE_RESERVED && flit_log[i].bank == b && flit_log[i].cycle > flit_cycles[k] &&
+              flit_log[i].cycle < copy_cycle[b]) begin
+            reserved_between = 1;
+          end
+        end
+        if (k == 0 && reserved_between) first_reserved[b] = 1;
+        expect_true(reserved_between, $sformatf(
+                    "%s: copy to bank %0d had a free slot but stayed out of the flit at %0d to banks %b", what, b,
+                    flit_cycles[k], banks));
+      end
+    end
+  endtask
+
+  task automatic wait_credits_home();
+    while (any_return_due()) @(posedge clk);
+    wait_cycles(6);
+  endtask
+
+  function automatic longint atomic_flit_cycle(logic [63:0] operand);
+    foreach (flit_log[i]) if (flit_log[i].kind == RZ_XREQ_ATOMIC && flit_log[i].operand == operand) return flit_log[i].cycle;
+    return Never;
+  endfunction
+
+  // With every bank queue empty and every credit home, a fence leaves as one
+  // flit to every bank, as soon after its handshake as a load miss leaves
+  // for its bank, and each fence step of a system atomic leaves as one flit.
+  task automatic test_fence_group();
+    rz_scope_e           scopes[2] = '{RZ_SCOPE_WG, RZ_SCOPE_AGENT};
+    int                  load;
+    int                  fence;
+    int                  atomic;
+    int                  flits;
+    longint              sent;
+    longint              miss_delay;
+    logic [NumBanks-1:0] banks;
+    logic [NumBanks-1:0] free;
+    logic [NumBanks-1:0] reserved;
+    clear_logs();
+    issue(plain_req(RZ_OP_LOAD, plain_lines[3], '1), 0, load);
+    wait_op(load);
+    miss_delay = flit_log[0].cycle - ops[load].issue_time;
+    foreach (scopes[k]) begin
+      wait_credits_home();
+      clear_logs();
+      issue(fence_req(RZ_ORD_ACQUIRE, scopes[k]), 0, fence);
+      wait_op(fence);
+      check_fence_copies(0, Never, $sformatf("%s acquire fence", scopes[k].name()), flits, banks, free, reserved);
+      expect_true(free == '1, $sformatf("slots free at the fence %b, the test needs every bank", free));
+      expect_true(flits == 1 && banks == free,
+                  $sformatf("%s acquire fence with empty queues left in %0d flits, the first to banks %b",
+                            scopes[k].name(), flits, banks));
+      expect_true(flit_log[0].cycle - ops[fence].issue_time == miss_delay,
+                  $sformatf("fence left %0d cycles after its handshake, a load miss %0d",
+                            flit_log[0].cycle - ops[fence].issue_time, miss_delay));
+      $display("INFO fence_group: %s acquire fence taken at %0d, one flit to banks %b at %0d", scopes[k].name(),
+               ops[fence].issue_time, banks, flit_log[0].cycle);
+    end
+
+    wait_credits_home();
+    clear_logs();
+    issue(atomic_req(atomic_lines[0] << 6, RZ_AMO_ADD, 1, RZ_ORD_ACQ_REL, RZ_SCOPE_SYSTEM), 0, atomic);
+    wait_op(atomic);
+    check_system_atomic(atomic, 0);
+    sent = atomic_flit_cycle(ops[atomic].req.operand);
+    check_fence_copies(0, sent, "system release fence step", flits, banks, free, reserved);
+    expect_true(free == '1 && flits == 1 && banks == free,
+                $sformatf("release fence step in %0d flits, the first to banks %b with slots %b", flits, banks, free));
+    check_fence_copies(sent, Never, "system acquire fence step", flits, banks, free, reserved);
+    expect_true(free == '1 && flits == 1 && banks == free,
+                $sformatf("acquire fence step in %0d flits, the first to banks %b with slots %b", flits, banks, free));
+  endtask
+
+  // A copy that cannot join the others leaves later on its own, first for a
+  // bank without a normal credit and then for a bank with a drain-done to
+  // send. The drain command is moved against the fence over a range of
+  // cycles, so that some round has the drain-done pending at the pick.
+  task automatic test_fence_split();
+    int                  bank;
+    int                  index;
+    int                  fence;
+    int                  flits;
+    int                  hits;
+    logic [NumBanks-1:0] banks;
+    logic [NumBanks-1:0] free;
+    logic [NumBanks-1:0] reserved;
+    bank = 5 % NumBanks;
+
+    // No normal credit: the loads' credits are held by the model
+    hold_normal_bank = bank;
+    for (int i = 0; i < int'(NormalDepth); i++) begin
+      issue(plain_req(RZ_OP_LOAD, make_line(bank + int'(NumBanks) * i, 41), '1), 0, index);
+      wait_op(index);
+    end
+    wait_cycles(6);
+    clear_logs();
+    issue(fence_req(RZ_ORD_ACQUIRE, RZ_SCOPE_WG), 0, fence);
+    while (flit_log.size() == 0) @(posedge clk);
+    wait_cycles(20);
+    foreach (flit_log[i]) expect_true(flit_log[i].bank != bank, "fence copy sent to a bank without a normal credit");
+    hold_normal_bank = -1;
+    wait_op(fence);
+    check_fence_copies(0, Never, "fence at a bank without credit", flits, banks, free, reserved);
+    expect_true(free == ~(NumBanks'(1) << bank), $sformatf("slots free at the fence %b, the test needs all but bank %0d",
+                                                           free, bank));
+    expect_true(flits == 2 && banks == free, $sformatf("fence left in %0d flits, the first to banks %b", flits, banks));
+    $display("INFO fence_split: no credit at bank %0d, %0d flits, the first to banks %b", bank, flits, banks);
+    foreach (flit_log[i]) begin
+      if (flit_log[i].bank == bank) begin
+        expect_true(flit_log[i].banks == (NumBanks'(1) << bank),
+                    $sformatf("late copy went to banks %b", flit_log[i].banks));
+      end
+    end
+
+    // A drain-done picked ahead of the copy
+    hits = 0;
+    for (int lead = -6; lead <= 14; lead++) begin
+      wait_credits_home();
+      clear_logs();
+      fork
+        begin
+          wait_cycles((lead > 0) ? lead : 0);
+          issue(fence_req(RZ_ORD_ACQUIRE, RZ_SCOPE_WG), 0, fence);
+        end
+        begin
+          wait_cycles((lead < 0) ? -lead : 0);
+          send_command(bank);
+        end
+      join
+      wait_op(fence);
+      while (command_out[bank]) @(posedge clk);
+      check_fence_copies(0, Never, $sformatf("fence with a drain command %0d cycles ahead", lead), flits, banks, free,
+                         reserved);
+      $display("INFO fence_split: command %0d cycles ahead, %0d flits, the first to banks %b", lead, flits, banks);
+      if (reserved[bank]) begin
+        hits++;
+        foreach (flit_log[i]) begin
+          if (flit_log[i].kind == RZ_XREQ_FENCE && flit_log[i].bank == bank) begin
+            expect_true(flit_log[i].banks == (NumBanks'(1) << bank),
+                        $sformatf("copy after the drain-done went to banks %b", flit_log[i].banks));
+          end
+        end
+      end
+    end
+    expect_true(hits != 0, "no round had a drain-done picked ahead of the fence copy");
+  endtask
+
   // A request offered from the first cycle out of reset is taken at the
   // first edge at which the ready is high, which is the second edge
   task automatic test_reset_first();
@@ -1768,6 +2006,7 @@ module tb_l1;
     wait fork;
     drain_cmd_pct = 0;
     flush_pct = 0;
+    $display("INFO random: %0d fence flits to several banks, %0d to one bank", fence_group_flits, fence_single_flits);
   endtask
 
   // ---------------------------------------------------------------------
@@ -1831,6 +2070,8 @@ module tb_l1;
           "credit_send_cycle": test_credit_send_cycle();
           "reset_first":      test_reset_first();
           "fill_handshake":   test_fill_handshake();
+          "fence_group":      test_fence_group();
+          "fence_split":      test_fence_split();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
