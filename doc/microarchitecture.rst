@@ -43,7 +43,7 @@ boundary. The table gives the registered side of every channel.
      - Signals
      - Registered in
    * - L1 request
-     - ``xreq_valid_o``, ``xreq_o``, ``xreq_bank_o``, ``xreq_lane_o``
+     - ``xreq_valid_o``, ``xreq_o``, ``xreq_banks_o``, ``xreq_lane_o``
      - L1 output register
    * - Request credit return
      - ``cu_req_credit_normal_o``, ``cu_req_credit_reserved_o``
@@ -120,8 +120,9 @@ slots per (CU, bank) pair (``XreqReservedDepth`` in ``rz_pkg``), so the L1's
 reserved counters start at two, and the reserved response lane has one slot,
 so the bank's reserved counters start at one. The sender takes a credit in
 the cycle it decides to send, which is the cycle it loads its output
-register, so it never spends a credit twice. The crossbar returns a credit
-as a one-cycle pulse from a flop, one pulse per credit. On the request
+register, so it never spends a credit twice. An L1 flit for several banks
+takes one credit from the counter of each of them. The crossbar returns a
+credit as a one-cycle pulse from a flop, one pulse per credit. On the request
 network the pulse for (CU, bank, lane) comes the cycle after the bank
 reports the flit's commit. On the response network the pulse for (bank, CU,
 lane) comes the cycle after the crossbar's output register for that L1 takes
@@ -205,13 +206,36 @@ been handed over, so every write-back the walk made is covered.
 L1 to crossbar
 --------------
 
-The L1 sends at most one request flit (``rz_xreq_t``) per cycle with
-``xreq_valid_o``, the bank index ``xreq_bank_o`` and the lane
-``xreq_lane_o``, all from its output register. It may only load that
-register when its own credit counter for that bank and lane is above zero,
-and it takes the credit at the load (see Credits above). There is no ready,
-because a flit sent with a credit is always taken. The crossbar fills in the
-``cu`` field.
+The L1 sends at most one request flit (``rz_xreq_t``) per cycle. All of its
+request outputs come from its output register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``xreq_valid_o``
+     - 1
+     - A flit is on ``xreq_o``.
+   * - ``xreq_o``
+     - ``rz_xreq_t``
+     - The flit.
+   * - ``xreq_banks_o``
+     - ``num_banks``
+     - One bit for every bank that takes the flit.
+   * - ``xreq_lane_o``
+     - ``rz_lane_e``
+     - The lane, the same for every bank in the mask.
+
+Every bank whose bit is set takes the flit exactly as if it had been sent to
+that bank alone, into its own crosspoint and on its own credit. A flit has
+one bit set, except a normal-lane ``RZ_XREQ_FENCE``, which may have several
+(see L1 data cache below). The L1 may only load the output register when its
+credit counter for the flit's lane is above zero for every bank in the mask,
+and it takes one credit from each of them at the load (see Credits above).
+There is no ready, because a flit sent with a credit is always taken. The
+crossbar fills in the ``cu`` field.
 
 The reserved lane carries only drain lines (``RZ_XREQ_WRITE`` with
 ``drain`` set) and ``RZ_XREQ_DRAIN_DONE``. A drain line is a line that the
@@ -350,6 +374,29 @@ already counts, and is added to the counter at the end of that cycle. A
 normal-lane request for a line whose drain write is on the reserved lane
 waits for that write's acknowledgment, so a line is never in flight on both
 lanes.
+
+A fence that needs the banks is pushed into the normal queue of every bank
+as one descriptor, naming its miss entry. This holds for an acquire fence, a
+system-scope release fence and the fence steps of an ordered system-scope
+atomic. When the pick's winner sends such a fence copy from its normal head,
+every other bank whose normal head is a copy of the same entry joins the
+flit, as long as that bank has a normal credit and no drain-done or drain
+line is chosen for it in this cycle. The pick takes one normal credit for
+each bank of the group and pops each of their heads, and the round-robin
+pointer moves past the winner only. A copy that cannot join leaves later,
+alone or with other late copies. For example, when every queue's head is the
+same acquire fence but bank 5 has no normal credit, one flit goes to the
+other seven banks and bank 5's copy follows alone once its credit is back.
+With every queue empty the fence reaches all banks in one flit, in the cycle
+in which a miss would reach its one bank (``make test-l1``, tests
+``fence_group`` and ``fence_split``).
+
+The group is worked out beside the arbiter, not after it. For each bank, a
+row holds the other banks whose heads are copies of the same entry and could
+send, from a compare of the heads' miss indices. Behind the arbiter the
+one-hot grant selects the winner's row with an AND-OR, and the result is ORed
+into each bank's credit take, queue pop and pick register bit. Nothing else
+is added between the arbiter and those flops.
 
 Stage 1 decides late whether a request allocates a miss entry, which WCB
 entry a store writes and what goes to the bank queues, so none of these
