@@ -5,7 +5,6 @@ module rz_xbar_props
     parameter rz_cfg_t Cfg = RzDefaultCfg,
     localparam int unsigned NumCu = Cfg.num_cu,
     localparam int unsigned NumBanks = Cfg.num_banks,
-    localparam int unsigned BankW = rz_clog2(Cfg.num_banks),
     localparam int unsigned Depth = Cfg.xbar_depth
 ) (
     input logic clk_i,
@@ -13,7 +12,7 @@ module rz_xbar_props
 
     input logic     [   NumCu-1:0] cu_req_valid_i,
     input rz_xreq_t                cu_req_i                [NumCu],
-    input logic     [   BankW-1:0] cu_req_bank_i           [NumCu],
+    input logic     [NumBanks-1:0] cu_req_banks_i          [NumCu],
     input rz_lane_e                cu_req_lane_i           [NumCu],
     input logic     [NumBanks-1:0] cu_req_credit_normal_o  [NumCu],
     input logic     [NumBanks-1:0] cu_req_credit_reserved_o[NumCu],
@@ -78,7 +77,8 @@ module rz_xbar_props
         localparam int unsigned ReqCountW = $clog2(ReqSlots + 1);
         localparam int unsigned RspCountW = $clog2(RspSlots + 1);
 
-        // Requests of this (CU, bank, lane) that were sent and not yet committed
+        // Requests of this (CU, bank, lane) that were sent and not yet
+        // committed. A fence sent to several banks enters the queue of each.
         req_key_t                 req_entry_q  [ReqSlots];
         logic     [ReqCountW-1:0] req_count_q;
         logic                     req_commit_q;
@@ -87,7 +87,7 @@ module rz_xbar_props
         logic                     req_commit;
         logic                     req_credit;
 
-        assign req_send = cu_req_valid_i[cu] && (cu_req_bank_i[cu] == BankW'(bank)) &&
+        assign req_send = cu_req_valid_i[cu] && cu_req_banks_i[cu][bank] &&
             (cu_req_lane_i[cu] == rz_lane_e'(lane));
         assign req_take = bank_req_valid_o[bank] && bank_req_ready_i[bank] &&
             (bank_req_o[bank].cu == CuIdW'(cu)) && (bank_req_lane_o[bank] == rz_lane_e'(lane));

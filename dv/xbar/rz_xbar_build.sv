@@ -16,14 +16,13 @@ module rz_xbar_build
         xbar_depth: XbarDepth,
         wbq_depth: RzDefaultCfg.wbq_depth,
         addr_w: AddrW
-    },
-    localparam int unsigned BankW = rz_clog2(NumBanks)
+    }
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic     [   NumCu-1:0] cu_req_valid_i,
     input  rz_xreq_t                cu_req_i                  [   NumCu],
-    input  logic     [   BankW-1:0] cu_req_bank_i             [   NumCu],
+    input  logic     [NumBanks-1:0] cu_req_banks_i            [   NumCu],
     input  rz_lane_e                cu_req_lane_i             [   NumCu],
     output logic     [NumBanks-1:0] cu_req_credit_normal_o    [   NumCu],
     output logic     [NumBanks-1:0] cu_req_credit_reserved_o  [   NumCu],
@@ -54,7 +53,7 @@ module rz_xbar_build
       .rst_ni                    (rst_ni),
       .cu_req_valid_i            (cu_req_valid_i),
       .cu_req_i                  (cu_req_i),
-      .cu_req_bank_i             (cu_req_bank_i),
+      .cu_req_banks_i            (cu_req_banks_i),
       .cu_req_lane_i             (cu_req_lane_i),
       .cu_req_credit_normal_o    (cu_req_credit_normal_o),
       .cu_req_credit_reserved_o  (cu_req_credit_reserved_o),

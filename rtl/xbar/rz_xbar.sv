@@ -2,6 +2,8 @@
 // network, each with a normal lane and a reserved lane for drain traffic.
 // Every (source, destination) pair has its own crosspoint buffer, whose free
 // slots the sender counts as credits, so a blocked pair holds up nobody else.
+// A request names its banks in a mask, and a normal-lane fence may name
+// several, each of which takes its own copy and returns its own credit.
 // Each direction takes two cycles, one into the crosspoint buffer and one
 // through the output register, and a credit comes back as a one-cycle pulse.
 module rz_xbar
@@ -11,8 +13,7 @@ module rz_xbar
     parameter type xreq_t = rz_xreq_t,
     parameter type xrsp_t = rz_xrsp_t,
     localparam int unsigned NumCu = Cfg.num_cu,
-    localparam int unsigned NumBanks = Cfg.num_banks,
-    localparam int unsigned BankW = rz_clog2(Cfg.num_banks)
+    localparam int unsigned NumBanks = Cfg.num_banks
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,7 +21,7 @@ module rz_xbar
     // CU side, requests
     input  logic     [   NumCu-1:0] cu_req_valid_i,
     input  xreq_t                   cu_req_i                [NumCu],
-    input  logic     [   BankW-1:0] cu_req_bank_i           [NumCu],
+    input  logic     [NumBanks-1:0] cu_req_banks_i          [NumCu],
     input  rz_lane_e                cu_req_lane_i           [NumCu],
     output logic     [NumBanks-1:0] cu_req_credit_normal_o  [NumCu],
     output logic     [NumBanks-1:0] cu_req_credit_reserved_o[NumCu],
@@ -72,7 +73,7 @@ module rz_xbar
       .rst_ni              (rst_ni),
       .cu_valid_i          (cu_req_valid_i),
       .cu_flit_i           (cu_req_i),
-      .cu_bank_i           (cu_req_bank_i),
+      .cu_banks_i          (cu_req_banks_i),
       .cu_lane_i           (cu_req_lane_i),
       .cu_credit_normal_o  (cu_req_credit_normal_o),
       .cu_credit_reserved_o(cu_req_credit_reserved_o),

@@ -1,7 +1,8 @@
 // Request side of one bank: a normal and a reserved FIFO per CU, feeding one
 // offer register. Every CU's send comes straight from the L1's output
-// register, and the column picks out its own sends by comparing the bank
-// field with its index. Reserved heads win over normal heads, and each class
+// register, with one select bit per CU that is the column's bit of that CU's
+// bank mask. A fence sent to several banks is pushed here exactly as one sent
+// to this bank alone. Reserved heads win over normal heads, and each class
 // goes round-robin over the CUs. A head stays in its FIFO until the bank
 // commits it, and its (CU, lane) is skipped while it is offered or in the
 // bank. The commit pops the head, and its crosspoint sends the CU a credit
@@ -12,20 +13,17 @@ module rz_xbar_req_bank
 #(
     parameter type xreq_t = rz_xreq_t,
     parameter int unsigned NumCu = 16,
-    parameter int unsigned NumBanks = 8,
     parameter int unsigned Depth = RzDefaultCfg.xbar_depth,
-    localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1,
-    localparam int unsigned BankW = rz_clog2(NumBanks)
+    localparam int unsigned CuW = (NumCu > 1) ? $clog2(NumCu) : 1
 ) (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic [BankW-1:0] bank_index_i,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Sends from the CUs
     input logic     [NumCu-1:0] push_valid_i,
-    input logic     [BankW-1:0] push_bank_i [NumCu],
-    input rz_lane_e             push_lane_i [NumCu],
-    input xreq_t                push_flit_i [NumCu],
+    input logic     [NumCu-1:0] push_select_i,
+    input rz_lane_e             push_lane_i  [NumCu],
+    input xreq_t                push_flit_i  [NumCu],
 
     // Offer to the bank
     output logic     req_valid_o,
@@ -130,9 +128,9 @@ module rz_xbar_req_bank
 
   always_comb begin
     for (int unsigned cu = 0; cu < NumCu; cu++) begin
-      push_normal[cu] = push_valid_i[cu] && (push_bank_i[cu] == bank_index_i)
+      push_normal[cu] = push_valid_i[cu] && push_select_i[cu]
           && (push_lane_i[cu] == RZ_LANE_NORMAL);
-      push_reserved[cu] = push_valid_i[cu] && (push_bank_i[cu] == bank_index_i)
+      push_reserved[cu] = push_valid_i[cu] && push_select_i[cu]
           && (push_lane_i[cu] == RZ_LANE_RESERVED);
     end
   end
@@ -332,11 +330,6 @@ module rz_xbar_req_bank
     reserved_slot_whole_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) push_reserved[cu] |-> reserved_whole);
   end
-
-  index_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bank_index_i) < NumBanks);
-  index_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(bank_index_i));
 
   done_cu_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
