@@ -37,7 +37,6 @@ module rz_scc
     output logic             irq_o
 );
 
-  localparam int unsigned BankW = rz_clog2(NumBanks);
   localparam int unsigned PortBanks = (NumBanks > 1) ? 2 : 1;
 
   // Reset
@@ -58,7 +57,7 @@ module rz_scc
   // L1 to crossbar
   logic [NumCu-1:0]    l1_req_valid;
   rz_xreq_t            l1_req           [NumCu];
-  logic [BankW-1:0]    l1_req_bank      [NumCu];
+  logic [NumBanks-1:0] l1_req_banks     [NumCu];
   rz_lane_e            l1_req_lane      [NumCu];
   logic [NumBanks-1:0] l1_credit_normal   [NumCu];
   logic [NumBanks-1:0] l1_credit_reserved [NumCu];
@@ -138,7 +137,7 @@ module rz_scc
         .cu_rsp_o              (cu_rsp_o[cu]),
         .xreq_valid_o          (l1_req_valid[cu]),
         .xreq_o                (l1_req[cu]),
-        .xreq_bank_o           (l1_req_bank[cu]),
+        .xreq_banks_o          (l1_req_banks[cu]),
         .xreq_lane_o           (l1_req_lane[cu]),
         .xreq_credit_normal_i  (l1_credit_normal[cu]),
         .xreq_credit_reserved_i(l1_credit_reserved[cu]),
@@ -164,7 +163,7 @@ module rz_scc
       .rst_ni                    (rst_n),
       .cu_req_valid_i            (l1_req_valid),
       .cu_req_i                  (l1_req),
-      .cu_req_bank_i             (l1_req_bank),
+      .cu_req_banks_i            (l1_req_banks),
       .cu_req_lane_i             (l1_req_lane),
       .cu_req_credit_normal_o    (l1_credit_normal),
       .cu_req_credit_reserved_o  (l1_credit_reserved),
