@@ -15,7 +15,6 @@ module rz_xbar_tb;
       wbq_depth: RzDefaultCfg.wbq_depth,
       addr_w: AddrW
   };
-  localparam int unsigned BankW = rz_clog2(NumBanks);
   localparam int unsigned ReqW = $bits(rz_xreq_t);
   localparam int unsigned RspW = $bits(rz_xrsp_t);
   localparam int unsigned Normal = 0;
@@ -41,7 +40,7 @@ module rz_xbar_tb;
   // Device under test
   logic     [   NumCu-1:0] cu_req_valid;
   rz_xreq_t                cu_req              [   NumCu];
-  logic     [   BankW-1:0] cu_req_bank         [   NumCu];
+  logic     [NumBanks-1:0] cu_req_banks        [   NumCu];
   rz_lane_e                cu_req_lane         [   NumCu];
   logic     [NumBanks-1:0] cu_credit_normal    [   NumCu];
   logic     [NumBanks-1:0] cu_credit_reserved  [   NumCu];
@@ -71,7 +70,7 @@ module rz_xbar_tb;
       .rst_ni                    (rst_n),
       .cu_req_valid_i            (cu_req_valid),
       .cu_req_i                  (cu_req),
-      .cu_req_bank_i             (cu_req_bank),
+      .cu_req_banks_i            (cu_req_banks),
       .cu_req_lane_i             (cu_req_lane),
       .cu_req_credit_normal_o    (cu_credit_normal),
       .cu_req_credit_reserved_o  (cu_credit_reserved),
@@ -110,6 +109,8 @@ module rz_xbar_tb;
   bit          sending;
   bit          spread_banks;
   bit          first_cycle_burst;
+  int unsigned fence_pct;
+  bit          fence_waiting     [NumCu];
 
   // Stuck normal lane of CU 0 at bank 0, and the probes that pass it
   bit          stuck_active;
@@ -126,6 +127,7 @@ module rz_xbar_tb;
   int unsigned single_cu;
   int unsigned single_bank;
   int unsigned single_lane;
+  bit          single_fence;
 
   // Scoreboard
   typedef struct {
@@ -136,6 +138,7 @@ module rz_xbar_tb;
 
   rz_xreq_t  req_queue              [   NumCu] [NumBanks] [2] [$];
   int        req_time               [   NumCu] [NumBanks] [2] [$];
+  int        req_group              [   NumCu] [NumBanks] [2] [$];
   bit        req_busy               [NumBanks] [   NumCu] [2];
   inflight_t inflight               [NumBanks] [       $];
   rz_xrsp_t  rsp_queue              [NumBanks] [   NumCu] [2] [$];
@@ -256,9 +259,9 @@ module rz_xbar_tb;
     bank_done_retry = '0;
     bank_rsp_valid  = '0;
     for (int unsigned cu = 0; cu < NumCu; cu++) begin
-      cu_req[cu]      = random_req(Normal);
-      cu_req_bank[cu] = '0;
-      cu_req_lane[cu] = RZ_LANE_NORMAL;
+      cu_req[cu]       = random_req(Normal);
+      cu_req_banks[cu] = '0;
+      cu_req_lane[cu]  = RZ_LANE_NORMAL;
     end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       bank_req_ready[bank] = pick(50);
@@ -276,6 +279,7 @@ module rz_xbar_tb;
         for (int unsigned lane = 0; lane < 2; lane++) begin
           req_queue[cu][bank][lane].delete();
           req_time[cu][bank][lane].delete();
+          req_group[cu][bank][lane].delete();
           req_busy[bank][cu][lane] = 1'b0;
           rsp_queue[bank][cu][lane].delete();
           rsp_time[bank][cu][lane].delete();
@@ -294,6 +298,7 @@ module rz_xbar_tb;
       inflight[bank].delete();
       offer_held[bank] = 1'b0;
     end
+    fence_groups.delete();
     probe_active     = 1'b0;
     rsp_probe_active = 1'b0;
   endfunction
@@ -449,8 +454,11 @@ module rz_xbar_tb;
           if (retry) begin
             req_retries++;
           end else begin
+            int group;
             void'(req_queue[entry.cu][bank][entry.lane].pop_front());
             void'(req_time[entry.cu][bank][entry.lane].pop_front());
+            group = req_group[entry.cu][bank][entry.lane].pop_front();
+            if (group >= 0) fence_commit(group, bank);
             req_pulse_due[entry.cu][bank][entry.lane] = 1'b1;
             req_committed++;
             if (entry.lane == Reserved) req_reserved_committed++;
@@ -490,6 +498,7 @@ module rz_xbar_tb;
                  "bank %0d request from CU %0d lane %0d out of order or corrupt", bank, cu, lane));
           end
           latency = cycle - req_time[cu][bank][lane][0];
+          if (req_group[cu][bank][lane][0] >= 0) fence_take(req_group[cu][bank][lane][0], bank);
           if (latency > req_latency_max) req_latency_max = latency;
           if (probe_active && bank == 0 && cu == 0 && lane == Reserved) begin
             probe_active  = 1'b0;
@@ -548,12 +557,103 @@ module rz_xbar_tb;
     flit             = random_req(lane);
     cu_req_valid[cu] = 1'b1;
     cu_req[cu]       = flit;
-    cu_req_bank[cu]  = BankW'(bank);
+    cu_req_banks[cu] = NumBanks'(1) << bank;
     cu_req_lane[cu]  = (lane == Reserved) ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
     flit.cu          = CuIdW'(cu);
     req_queue[cu][bank][lane].push_back(flit);
     req_time[cu][bank][lane].push_back(cycle);
+    req_group[cu][bank][lane].push_back(-1);
     req_sent++;
+  endfunction
+
+  // Fences sent in one flit, numbered in req_group (-1 for any other flit)
+  typedef struct {
+    int unsigned       cu;
+    bit [NumBanks-1:0] banks;
+    bit [NumBanks-1:0] taken;
+    bit [NumBanks-1:0] committed;
+    int                first_take;
+    int                last_take;
+  } fence_group_t;
+
+  fence_group_t fence_groups           [$];
+  int           fence_copies_committed;
+
+  // One normal-lane fence flit to every bank in the mask. Each of those banks
+  // must take its own copy, in order with the CU's other flits to it, and
+  // return one credit for it.
+  function automatic void send_fence(int unsigned cu, bit [NumBanks-1:0] banks);
+    rz_xreq_t     flit;
+    fence_group_t group;
+    flit             = random_req(Normal);
+    flit.kind        = RZ_XREQ_FENCE;
+    cu_req_valid[cu] = 1'b1;
+    cu_req[cu]       = flit;
+    cu_req_banks[cu] = banks;
+    cu_req_lane[cu]  = RZ_LANE_NORMAL;
+    flit.cu          = CuIdW'(cu);
+    group.cu         = cu;
+    group.banks      = banks;
+    group.taken      = '0;
+    group.committed  = '0;
+    group.first_take = -1;
+    group.last_take  = -1;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (banks[bank]) begin
+        req_credits[cu][bank][Normal]--;
+        if (req_pulse_now[cu][bank][Normal]) req_pulse_sends[Normal]++;
+        req_queue[cu][bank][Normal].push_back(flit);
+        req_time[cu][bank][Normal].push_back(cycle);
+        req_group[cu][bank][Normal].push_back(fence_groups.size());
+        req_sent++;
+      end
+    end
+    fence_groups.push_back(group);
+  endfunction
+
+  // Banks with a normal credit, each joining the fence at random, and all of
+  // them in about a third of the fences
+  function automatic bit [NumBanks-1:0] fence_banks(int unsigned cu);
+    bit [NumBanks-1:0] open;
+    bit [NumBanks-1:0] banks;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) open[bank] = req_credit(cu, bank, Normal);
+    if (pick(30)) return open;
+    banks = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) banks[bank] = open[bank] && pick(60);
+    if (banks == '0 && open != '0) begin
+      int unsigned bank;
+      do bank = $urandom_range(NumBanks - 1); while (!open[bank]);
+      banks[bank] = 1'b1;
+    end
+    return banks;
+  endfunction
+
+  function automatic void fence_take(int group, int unsigned bank);
+    int latency;
+    if (fence_groups[group].taken[bank]) return;
+    fence_groups[group].taken[bank] = 1'b1;
+    latency = cycle - req_time[fence_groups[group].cu][bank][Normal][0];
+    if (fence_groups[group].first_take < 0 || latency < fence_groups[group].first_take) begin
+      fence_groups[group].first_take = latency;
+    end
+    if (latency > fence_groups[group].last_take) fence_groups[group].last_take = latency;
+  endfunction
+
+  function automatic void fence_commit(int group, int unsigned bank);
+    if (!fence_groups[group].banks[bank]) begin
+      fail($sformatf("fence %0d committed at bank %0d outside its mask", group, bank));
+    end else if (fence_groups[group].committed[bank]) begin
+      fail($sformatf("fence %0d committed twice at bank %0d", group, bank));
+    end
+    fence_groups[group].committed[bank] = 1'b1;
+    fence_copies_committed++;
+  endfunction
+
+  function automatic bit fence_banks_open(int unsigned cu);
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (!req_credit(cu, bank, Normal)) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // L1 models: at most one flit per cycle, only with a credit
@@ -561,13 +661,18 @@ module rz_xbar_tb;
     for (int unsigned cu = 0; cu < NumCu; cu++) begin
       cu_req_valid[cu] = 1'b0;
       cu_req[cu]       = random_req(Normal);
-      cu_req_bank[cu]  = BankW'($urandom_range(NumBanks - 1));
+      cu_req_banks[cu] = NumBanks'($urandom());
       cu_req_lane[cu]  = pick(50) ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
 
       if (single_req && cu == single_cu) begin
         if (req_credit(cu, single_bank, single_lane)) begin
           single_req = 1'b0;
           send_req(cu, single_bank, single_lane);
+        end
+      end else if (single_fence && cu == single_cu) begin
+        if (fence_banks_open(cu)) begin
+          single_fence = 1'b0;
+          send_fence(cu, '1);
         end
       end else if (cu == 0 && probe_request && req_credit(0, 0, Reserved)) begin
         probe_request = 1'b0;
@@ -586,19 +691,35 @@ module rz_xbar_tb;
         int unsigned bank;
         bank = cu % NumBanks;
         if (pick(send_pct) && req_credit(cu, bank, pair_lane)) send_req(cu, bank, pair_lane);
-      end else if ((sending && pick(send_pct)) || first_cycle_burst) begin
-        int unsigned lane;
-        int unsigned bank;
-        lane = pick(req_reserved_pct) ? Reserved : Normal;
-        bank = $urandom_range(NumBanks - 1);
-        if (spread_banks) begin
-          int unsigned open_banks[$];
-          for (int unsigned b = 0; b < NumBanks; b++) begin
-            if (req_credit(cu, b, lane)) open_banks.push_back(b);
-          end
-          if (open_banks.size() != 0) bank = open_banks[$urandom_range(open_banks.size()-1)];
+      end else if (fence_waiting[cu]) begin
+        if (fence_banks_open(cu)) begin
+          fence_waiting[cu] = 1'b0;
+          send_fence(cu, '1);
         end
-        if (req_credit(cu, bank, lane)) send_req(cu, bank, lane);
+      end else if ((sending && pick(send_pct)) || first_cycle_burst) begin
+        if (fence_pct != 0 && pick(fence_pct)) begin
+          bit [NumBanks-1:0] banks;
+          // Some fences wait for a credit at every bank and go to all of them
+          if (pick(20)) begin
+            fence_waiting[cu] = 1'b1;
+          end else begin
+            banks = fence_banks(cu);
+            if (banks != '0) send_fence(cu, banks);
+          end
+        end else begin
+          int unsigned lane;
+          int unsigned bank;
+          lane = pick(req_reserved_pct) ? Reserved : Normal;
+          bank = $urandom_range(NumBanks - 1);
+          if (spread_banks) begin
+            int unsigned open_banks[$];
+            for (int unsigned b = 0; b < NumBanks; b++) begin
+              if (req_credit(cu, b, lane)) open_banks.push_back(b);
+            end
+            if (open_banks.size() != 0) bank = open_banks[$urandom_range(open_banks.size()-1)];
+          end
+          if (req_credit(cu, bank, lane)) send_req(cu, bank, lane);
+        end
       end
     end
     first_cycle_burst = 1'b0;
@@ -663,6 +784,9 @@ module rz_xbar_tb;
     rsp_probe_request = 1'b0;
     single_req        = 1'b0;
     single_rsp        = 1'b0;
+    single_fence      = 1'b0;
+    fence_pct         = 0;
+    fence_waiting     = '{default: 1'b0};
     send_pct          = 0;
     req_reserved_pct  = 0;
     ready_pct         = 100;
@@ -697,12 +821,13 @@ module rz_xbar_tb;
   // Stop new traffic and wait until every flit has arrived exactly once
   task automatic drain(int limit);
     int start;
-    sending      = 1'b0;
-    stuck_active = 1'b0;
-    pair_mode    = 1'b0;
-    retry_pct    = 0;
-    rsp_pct      = 0;
-    start        = cycle;
+    sending       = 1'b0;
+    stuck_active  = 1'b0;
+    pair_mode     = 1'b0;
+    retry_pct     = 0;
+    rsp_pct       = 0;
+    fence_waiting = '{default: 1'b0};
+    start         = cycle;
     while (!all_empty() || inflight_count() != 0) begin
       if (cycle - start > limit) begin
         fail("traffic did not drain");
@@ -940,6 +1065,83 @@ module rz_xbar_tb;
     if (req_committed != req_sent || rsp_delivered != rsp_sent) fail("sent and delivered differ");
   endtask
 
+  // Fences sent to several banks in one flit. First a single CU sends a
+  // fence to every bank into an idle crossbar, and every bank must take its
+  // copy two cycles later. Then every CU mixes fences with single flits on
+  // both lanes, retries and slow banks. A fence goes to a random set of the
+  // banks it has credits for, or waits for a credit at every bank and goes
+  // to all of them. The pair queues check each copy's order against the CU's
+  // other flits to its bank, and the credit checks want one pulse per copy,
+  // the cycle after its commit.
+  task automatic test_fence(output string figure);
+    int mixed_start;
+    int several;
+    int every;
+    int copies;
+
+    quiet_knobs();
+    for (int trial = 0; trial < 2 * NumCu; trial++) begin
+      int group;
+      group        = fence_groups.size();
+      single_cu    = $urandom_range(NumCu - 1);
+      single_fence = 1'b1;
+      while (single_fence) step();
+      run(8);
+      if (fence_groups[group].taken != '1) begin
+        fail($sformatf("fence %0d to every bank not taken by every bank", group));
+      end else if (fence_groups[group].last_take > 2
+                   || fence_groups[group].first_take != fence_groups[group].last_take) begin
+        fail($sformatf(
+             "fence %0d to every bank taken %0d to %0d cycles after its send",
+             group,
+             fence_groups[group].first_take,
+             fence_groups[group].last_take
+             ));
+      end
+    end
+    drain(100);
+
+    mixed_start = fence_groups.size();
+    for (int phase = 0; phase < 6; phase++) begin
+      random_knobs();
+      fence_pct = $urandom_range(60, 20);
+      run(1500);
+    end
+    drain(5000);
+
+    several = 0;
+    every   = 0;
+    copies  = 0;
+    foreach (fence_groups[group]) begin
+      if (fence_groups[group].committed != fence_groups[group].banks) begin
+        fail($sformatf(
+             "fence %0d of CU %0d committed at banks %b, sent to %b",
+             group,
+             fence_groups[group].cu,
+             fence_groups[group].committed,
+             fence_groups[group].banks
+             ));
+      end
+      copies += $countones(fence_groups[group].banks);
+      if (group >= mixed_start && $countones(fence_groups[group].banks) > 1) several++;
+      if (group >= mixed_start && fence_groups[group].banks == '1) every++;
+    end
+    figure = $sformatf(
+        "%0d fences in traffic (%0d to several banks, %0d to all) among %0d requests, %0d retries",
+        fence_groups.size() - mixed_start,
+        several,
+        every,
+        req_committed,
+        req_retries
+    );
+    if (fence_copies_committed != copies) fail("fence copies committed and sent differ");
+    if (NumBanks > 1 && several < 200) fail("too few fences to several banks");
+    if (NumBanks > 1 && every < 50) fail("too few fences to every bank");
+    if (req_reserved_committed == 0) fail("reserved request lane unused");
+    if (req_retries == 0) fail("no retries exercised");
+    if (req_committed != req_sent || rsp_delivered != rsp_sent) fail("sent and delivered differ");
+  endtask
+
   // Resets in mid-traffic, each followed by traffic in the first cycle out
   task automatic test_reset();
     for (int round = 0; round < 6; round++) begin
@@ -977,6 +1179,7 @@ module rz_xbar_tb;
       "latency": test_latency(figure);
       "credit_send": test_credit_send(figure);
       "reset": test_reset();
+      "fence": test_fence(figure);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (figure == "") begin

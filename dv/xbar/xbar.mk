@@ -2,7 +2,7 @@
 
 XBAR_DIR := $(CURDIR)/build/xbar
 XBAR_BUILDS := 2x1x1 4x2x4 16x8x1
-XBAR_TESTS := random reserved throughput latency reset credit_send
+XBAR_TESTS := random reserved throughput latency reset credit_send fence
 XBAR_SEED := 7
 XBAR_RTL := $(addprefix $(CURDIR)/,rtl/common/rz_pkg.sv rtl/common/rz_rr_arb.sv \
   $(shell cat $(CURDIR)/rtl/xbar/rz_xbar.f))
