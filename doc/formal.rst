@@ -44,7 +44,9 @@ Property sets
        response credit pulse exactly in the cycle of each delivery, and no
        flit is sent to a lane whose slots are all taken. Together these say
        that per-source order holds and that no flit or credit is lost or
-       duplicated.
+       duplicated. A fence sent to several banks counts as one flit sent to
+       each of them, so every bank in its mask takes exactly one copy, in
+       order with the CU's other flits to it, and returns one credit.
    * - ``mshr``
      - ``rz_l2_mshr``
      - No two valid entries hold the same line. An entry replays its targets
@@ -148,6 +150,10 @@ timing. On the reworked detector pdr did not finish within 480 s, so the set
 now runs as a bounded check to depth 18 (26 s) and says nothing about
 runs longer than that.
 
+The ``xbar`` figure in that run predates fences sent to several banks. With
+them in the harness, abc pdr proved the set alone through its ``make
+formal`` rule in 51 s.
+
 The ``walk`` set was added after that run. Run alone through its ``make
 formal`` rule on the retimed bank, abc pdr proved it in 23 to 30 s on the same
 shared machine, and its cover task reached all three of its cover points
@@ -164,9 +170,12 @@ interface and microarchitecture documents:
   starts at the lane's slots, and sends only while the counter or this
   cycle's pulse holds a credit. Spending a pulse in the cycle it arrives is
   earlier than any L1 or bank does, so the proof covers every sender that
-  registers its pulses first. CUs send only drain writes and drain-done on
-  the reserved lane. A bank reports done or retry only for a flit it took
-  and has not finished, and sends drain commands alone on the reserved lane.
+  registers its pulses first. A CU names one bank per flit, except that a
+  normal-lane fence may name any non-empty set of banks (at this size, both
+  banks), and then it needs a credit at every one of them and spends one at
+  each. CUs send only drain writes and drain-done on the reserved lane. A
+  bank reports done or retry only for a flit it took and has not finished,
+  and sends drain commands alone on the reserved lane.
 - ``mshr``: a T stage looks the line up and loads a D register with this
   cycle's allocation and free applied, as the bank's tag stage does. D
   allocates only on a miss with ``alloc_ok_o`` and joins only a hit with

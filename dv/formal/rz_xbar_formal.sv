@@ -4,15 +4,14 @@ module rz_xbar_formal
 #(
     parameter int unsigned NumCu = 2,
     parameter int unsigned NumBanks = 2,
-    parameter int unsigned XbarDepth = 2,
-    localparam int unsigned BankW = rz_clog2(NumBanks)
+    parameter int unsigned XbarDepth = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic     [   NumCu-1:0] cu_req_valid_i,
     input rz_xreq_t                cu_req_i         [   NumCu],
-    input logic     [   BankW-1:0] cu_req_bank_i    [   NumCu],
+    input logic     [NumBanks-1:0] cu_req_banks_i   [   NumCu],
     input rz_lane_e                cu_req_lane_i    [   NumCu],
     input logic     [NumBanks-1:0] bank_req_ready_i,
     input logic     [NumBanks-1:0] bank_done_valid_i,
@@ -52,7 +51,7 @@ module rz_xbar_formal
       .rst_ni                    (rst_ni),
       .cu_req_valid_i            (cu_req_valid_i),
       .cu_req_i                  (cu_req_i),
-      .cu_req_bank_i             (cu_req_bank_i),
+      .cu_req_banks_i            (cu_req_banks_i),
       .cu_req_lane_i             (cu_req_lane_i),
       .cu_req_credit_normal_o    (cu_req_credit_normal),
       .cu_req_credit_reserved_o  (cu_req_credit_reserved),
@@ -101,7 +100,8 @@ module rz_xbar_formal
 
   // Credit counters of the senders. A pulse may be spent in the cycle it
   // arrives, which no L1 or bank does, so every sender that registers its
-  // pulses first is covered too.
+  // pulses first is covered too. A fence sent to several banks spends one
+  // credit at each of them.
   for (genvar c = 0; c < NumCu; c++) begin : g_counter_cu
     for (genvar b = 0; b < NumBanks; b++) begin : g_counter_bank
       for (genvar l = 0; l < NumLanes; l++) begin : g_counter_lane
@@ -118,7 +118,7 @@ module rz_xbar_formal
         logic                 rsp_send;
         logic                 rsp_return;
 
-        assign req_send = cu_req_valid_i[c] && (cu_req_bank_i[c] == BankW'(b)) &&
+        assign req_send = cu_req_valid_i[c] && cu_req_banks_i[c][b] &&
             (cu_req_lane_i[c] == rz_lane_e'(l));
         assign req_return = Reserved ? cu_req_credit_reserved[c][b] : cu_req_credit_normal[c][b];
         assign rsp_send = bank_rsp_valid_i[b] && (bank_rsp_cu_i[b] == CuIdW'(c)) &&
@@ -144,11 +144,15 @@ module rz_xbar_formal
     end
   end
 
-  // CUs send only drain traffic on the reserved lane
+  // A send names one bank or more, and only a normal-lane fence names more
+  // than one. CUs send only drain traffic on the reserved lane.
   for (genvar c = 0; c < NumCu; c++) begin : g_cu_env
     always_comb begin
       if (cu_req_valid_i[c]) begin
-        assume (32'(cu_req_bank_i[c]) < NumBanks);
+        assume (cu_req_banks_i[c] != '0);
+        if ((cu_req_banks_i[c] & (cu_req_banks_i[c] - 1'b1)) != '0) begin
+          assume (cu_req_lane_i[c] == RZ_LANE_NORMAL && cu_req_i[c].kind == RZ_XREQ_FENCE);
+        end
         if (cu_req_lane_i[c] == RZ_LANE_RESERVED) begin
           assume (((cu_req_i[c].kind == RZ_XREQ_WRITE) && cu_req_i[c].drain) ||
                   (cu_req_i[c].kind == RZ_XREQ_DRAIN_DONE));
