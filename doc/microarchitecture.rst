@@ -43,7 +43,7 @@ boundary. The table gives the registered side of every channel.
      - Signals
      - Registered in
    * - L1 request
-     - ``xreq_valid_o``, ``xreq_o``, ``xreq_bank_o``, ``xreq_lane_o``
+     - ``xreq_valid_o``, ``xreq_o``, ``xreq_banks_o``, ``xreq_lane_o``
      - L1 output register
    * - Request credit return
      - ``cu_req_credit_normal_o``, ``cu_req_credit_reserved_o``
@@ -431,6 +431,23 @@ without a credit is caught, and that the flits a lane has taken and not yet
 returned are exactly the flits it holds plus the pulse going out, never more
 than the lane's slots.
 
+A sender names the banks of a request flit in a mask (``cu_req_banks_i``),
+one bit per bank. Every flit has exactly one bit set, except a normal-lane
+``RZ_XREQ_FENCE``, which may have several, so that one flit carries a fence
+to every bank it must reach. The column for bank b takes the flit from CU c
+when c's valid and bit b of c's mask are high, on the lane given, and pushes
+it into its (c, b) crosspoint just as it would a flit sent to b alone. From
+there each copy is on its own. Its bank offers, retries and commits it in
+order with the CU's other flits to that bank, and its crosspoint returns its
+own credit pulse, so a fence sent to k banks brings back k pulses. The
+sender needs a normal credit for every bank in the mask. For example, when
+CU 3 sends an acquire fence with the mask 0xFF into an idle 16x8 crossbar,
+all eight banks are offered their copies two cycles later. A bank whose
+crosspoint from CU 3 still holds older flits, or whose arbiter serves other
+CUs first, offers its copy later. Assertions in ``rz_xbar_req_net`` check
+that a valid send names at least one bank, that a reserved-lane send names
+exactly one, and that a send naming several is a normal-lane fence.
+
 The crosspoint FIFO (``rz_xbar_fifo``) keeps a valid bit per entry, and
 every entry whose bit is clear loads the flit on its lane's wires in every
 cycle, whether or not anything is sent. An entry's write enable is then its
@@ -496,13 +513,19 @@ All of the crossbar's flops and logic sit in its parts, the bank columns
 (``rz_xbar_req_bank``) and the CU rows (``rz_xbar_rsp_cu``), so that each part
 can be placed and timed alone. The glue (``rz_xbar``, ``rz_xbar_req_net`` and
 ``rz_xbar_rsp_net``) holds no flops and no gates. It takes every L1's valid,
-bank, lane and flit to every column and every bank's valid, CU, lane and flit
-to every row, ties each part's index input to its position, and reorders the
-pulse wires from column order into CU order and from row order into bank
-order. Each part compares the senders' bank or CU field with its own index
-and decodes the lane into one push bit per crosspoint and lane, right next to
-the crosspoints it enables. The index is an input, not a parameter, so all
-columns are one module and all rows another. The inputs are driven from flops
+lane and flit to every column, and bit b of every L1's bank mask to column b
+only. It takes every bank's valid, CU, lane and flit to every row, ties each
+row's index input to its position, and reorders the pulse wires from column
+order into CU order and from row order into bank order. A column ANDs each
+sender's valid with that sender's select bit and decodes the lane into one
+push bit per crosspoint and lane, right next to the crosspoints it enables. A
+row does the same after comparing the banks' CU field with its own index. The
+index is an input, not a parameter, so all rows are one module.
+
+A column gets its own mask bits rather than the whole mask and an index
+input. In the column's own timing run the index would not be a constant, so
+picking bit b there would put an eight-way multiplexer on the push path and
+eight times as many wires on the column's pins. The inputs are driven from flops
 of the L1s and the banks, so the decode and the valid bits of the FIFO
 entries in a part are the only logic behind them, and a part gets the
 crossbar's whole share of the cycle for both. No path runs from an input of the crossbar to an output in
@@ -515,11 +538,11 @@ output back through gates to the flops).
    * - Signal between a part and the glue
      - Direction
      - Side of the part
-   * - ``bank_index_i`` of a column, ``cu_index_i`` of a row
+   * - ``cu_index_i`` of a row
      - glue to part
-     - tied to the part's position
-   * - ``push_valid_i``, ``push_lane_i`` of both parts, ``push_bank_i`` of a
-       column, ``push_cu_i`` of a row
+     - tied to the row's position
+   * - ``push_valid_i``, ``push_lane_i`` of both parts, ``push_select_i`` of a
+       column (bit c is bit b of CU c's mask), ``push_cu_i`` of a row
      - glue to part
      - wire from the crossbar's input, into the send decode and the valid
        bits and pointers of the crosspoint FIFOs
