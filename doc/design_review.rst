@@ -455,3 +455,90 @@ only finding was in the formal set.
        RAM rows and the rows written in M is copied with both rows free.
      - ``make formal``, set ``walk`` (unbounded, and its planted fault in
        ``dv/formal/faults.sh``)
+
+Findings of the fence flit and control reset review
+---------------------------------------------------
+
+Two changes were reviewed before their RTL. In the first, an acquire fence
+that is pushed into every bank's queue leaves the L1 as one flit to every
+bank that can take it, instead of one flit per bank in round-robin order,
+which had served the flag's bank last and cost a promoted fence up to seven
+cycles. In the second, the control block takes a reset of its own that
+asserts and releases just after clock edges, so that an APB master that is
+not reset never sees ``PREADY``, ``PRDATA`` or ``PSLVERR`` change between
+edges. The reviewer worked fences against drain traffic, credits and
+system-scope fence steps, and every phase of an APB transfer against the
+timing of ``rst_ni``, short pulses and power-up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The first proposal sent one flit to all banks only when every bank's
+       head was the fence. If one bank had a drain line or no credit in that
+       cycle, the round-robin pick sent one copy alone, the heads no longer
+       matched, and the rest left one per cycle as before (at least 114
+       cycles at 16x8 with 16 dirty lines).
+     - medium
+     - The L1 sends a bank mask. When the pick is a fence copy, every other
+       bank whose head is the same fence and can send in that cycle joins
+       the flit, and the banks left out go later.
+     - ``promo_latency`` (top, fence form), ``fence_group`` and
+       ``fence_split`` (L1 unit), ``fence`` (crossbar unit), ``make formal``
+       set ``xbar``
+   * - F2
+     - The first proposal sampled the synchronizer's first stage for the
+       control reset. An ``rst_ni`` pulse that ends just before the next edge
+       could reset every unit but not the control block, which then kept
+       ``BUSY`` set for a maintenance command that no bank would finish.
+     - high
+     - The two control reset flops sample the main synchronized reset, which
+       is low for the whole cycle before its release, so every pulse that
+       resets the units reaches them.
+     - TEST_F2
+   * - F3
+     - The proposed outcomes said both that a transfer ending at the second
+       edge after the assertion completes against the old registers and that
+       one whose setup phase is sampled at release edge 1 waits for the reset
+       values, which a short pulse makes the same transfer.
+     - medium
+     - The specification states the outcomes against the edges E1 to E3 after
+       the fall of ``rst_ni`` and the release edges, gives the one edge (E3)
+       whose outcome is free, and lets every other transfer wait for edge 6.
+     - TEST_F3
+   * - F4
+     - At power-up, and from random initial state in the testbench, the
+       control block's flops start at random values while the rest of the
+       block is held in reset, so ``PREADY`` is undefined and the control
+       block's assertions fire on random state.
+     - medium
+     - The specification requires the APB master to keep ``PSEL`` low until
+       ``clk_i`` has made three rising edges with ``rst_ni`` low. The control
+       block's assertions start at its first reset, and the top's assertion
+       holds ``PREADY`` low only while the control reset is asserted.
+     - every top-level test, which starts from random state with assertions
+       on
+   * - F5
+     - ``irq_o`` came from control-block flops only, so it stayed at its old
+       level for two edges after ``rst_ni`` fell and could show a pulse
+       shorter than a cycle when a write of ``IRQ_ENABLE`` completed just
+       before the control reset.
+     - medium
+     - ``irq_o`` is ANDed with the top's enable flop, which clears with
+       ``rst_ni``.
+     - TEST_F5
+   * - F6
+     - The proposal added an input flop to every input from the units,
+       which would have delayed every event counter by a cycle against the
+       specification.
+     - low
+     - No flop is added. Events and error valids already enter a flop of
+       the control block, and the two done inputs enter its maintenance
+       state flops before anything reaches the APB response.
+     - ``evt_counters`` and ``evt_wrap`` (top), ``make test-ctrl``

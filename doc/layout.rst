@@ -226,8 +226,8 @@ RAMs.
      - parts of the bank
    * - ``rz_reset_sync``
      - default
-     - 2 flops
-     - the top level's reset synchronizer
+     - 4 flops
+     - the top level's reset synchronizer, with the control block's reset
    * - ``rz_l1_fill``
      - default
      - 1,746 and one macro
@@ -393,8 +393,24 @@ in the run's copy:
 These three runs, like the two above, timed their ports from the clock
 port, before ``syn/pnr/repair.tcl`` moved the reference to the clock tree.
 That is pessimistic for inputs and for output setup, but it makes output
-hold look better by the tree's insertion delay, so their BC hold figures
-stand only once they are run again with the current files.
+hold look better by the tree's insertion delay.
+
+All five were run again with the current files and the four-way criterion,
+one at a time with ``PNR_CORES=2`` in a copy of the tree, beside test builds
+on the same machine. ``rz_ctrl`` and ``rz_reset_sync`` ran on the RTL in
+which the control block has its own reset, and the other three on RTL that
+this change does not touch. The L1's sequencer lost its flops when its
+stage-1 registers moved into the array, the miss table and the WCB, so it
+has no clock sink, and ``syn/pnr/repair.tcl`` times such a part from the
+clock port. Every run passed:
+
+.. code-block:: text
+
+   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 84.6 BC setup 795.1 hold 27.8 ps drc 0 unrouted 0 time 2 min peak 1.1 GB PASS
+   rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 72.5 BC setup 876.9 hold 11.5 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
+   rz_l1_sequencer: cells 2559 area 235.6 um2 utilization 10.4% WC setup 113.9 hold 56.6 BC setup 576.5 hold 53.1 ps drc 0 unrouted 0 time 3 min peak 1.3 GB PASS
+   rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 1 min peak 0.9 GB PASS
+   rz_ctrl: cells 5278 area 753.1 um2 utilization 46.2% WC setup 422.8 hold 5.6 BC setup 511.7 hold 15.6 ps drc 0 unrouted 0 time 11 min peak 3.1 GB PASS
 
 The other runs of the plan did not finish:
 
@@ -448,9 +464,8 @@ RAMs (``rz_mem_port`` and the L1's and the bank's RAM parts) wait on a
 passing ``rz_l1_fill``. The plan's remaining runs, in order, are
 ``rz_l2_rsp_port``, ``rz_l2_walk``, ``rz_l1_fill``,
 ``rz_mem_port``, then ``rz_l2_decide`` through ``rz_l1_issue`` as listed in
-``PNR_RUNS``. The runs made so far also have to be repeated with the
-current port reference. No run of the plan has a failing timing path yet,
-so there is none to report to the units' designers.
+``PNR_RUNS``. No run of the plan has a failing timing path yet, so there
+is none to report to the units' designers.
 
 Netlist simulation
 ------------------

@@ -101,9 +101,10 @@ CI, and the reference model's search figure from a run of
 | Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 106 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 61 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 31, 46 and 74 cycles | `make test-top`, test `promo_latency` |
+| Promoted acquire fence after a relaxed atomic read of the flag, 0, 1, 8 and 16 dirty lines, worst layout, 16x8 | at most 48, 52, 80 and 112 cycles | 32, 47, 75 and 107 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 37 to 47 cycles over four rounds, 49 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
 | Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | 24 of 24 rounds met the case, 16 with the load still refused at the drain; at most 309 cycles for a given-up line and 356 when the line was snapshotted, with memory reads held by the test until the drain command, and 47 cycles for the other line | `make test-top`, test `promo_drain_normal_lane` |
-| Acquire that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 17 against 17 cycles | `make test-top`, test `promo_acquire_latency` |
+| Acquire atomic that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 17 against 17 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 36 against 24 cycles | `make test-top`, test `promo_acquire_latency` |
 | Read misses from all 16 CUs over 16 MiB, 200 cycles of memory latency, 16x8: AXI R channel busy, per port | full (one beat per cycle) | 93.3% to 95.3%, 1.88 lines per cycle in all | `make test-top`, test `miss_stream_reads` |
 | same, per bank: MSHRs in flight, MSHR lifetime, lines per cycle | reported only | 53.8 to 59.5, 239 to 244 cycles (232 to 236 of them in memory), 0.226 to 0.244 | `make test-top`, test `miss_stream_reads` |
@@ -219,22 +220,25 @@ slice, 47,952 for `rz_l2_mshr`, 45,929 for `rz_l2_tags`, 39,669 for
 `make pnr` takes a unit through the stock OpenROAD flow in `$FLOW_HOME` from
 one `syn/pnr/config.mk` and one SDC, with `CORNERS = WC BC` and separate
 minimum and maximum port delays from the same budget rule, and
-`syn/pnr_report.py` prints one line per run. `doc/layout.rst` describes it.
+`syn/pnr_report.py` prints one line per run. A run passes with every net
+routed, no DRC violation from the detailed router, and no negative setup or
+hold slack at either corner. `doc/layout.rst` describes it. The runs below
+were made with `make pnr PNR_CORES=2` on this RTL, one at a time, and each
+timed its ports from the clock tree.
 
-| Run | Size | Cells | Setup slack WC | Hold slack BC | DRC | Unrouted | Result |
-|---|---|---|---|---|---|---|---|
-| `rz_ctrl` | default | 4,363 | +99.7 ps | +9.4 ps | 0 | 0 | pass, port delays from the clock port |
-| `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +38.1 ps | 0 | 0 | pass, port delays from the clock port |
-| `rz_l1_drain` | default | 252 | +778.0 ps | +34.6 ps | 0 | 0 | pass, port delays from the clock port |
-| `rz_l1_sequencer` | default | 797 | +355.7 ps | +53.1 ps | 0 | 0 | pass, port delays from the clock port |
-| `rz_reset_sync` | default | 82 | +1,518.0 ps | +32.9 ps | 0 | 0 | pass, port delays from the clock port |
+| Run | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `rz_ctrl` | default | 5,278 | +422.8 ps | +5.6 ps | +511.7 ps | +15.6 ps | 0 | 0 | pass |
+| `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +84.6 ps | +795.1 ps | +27.8 ps | 0 | 0 | pass |
+| `rz_l1_drain` | default | 252 | +778.0 ps | +72.5 ps | +876.9 ps | +11.5 ps | 0 | 0 | pass |
+| `rz_l1_sequencer` | default | 2,559 | +113.9 ps | +56.6 ps | +576.5 ps | +53.1 ps | 0 | 0 | pass, port delays from the clock port (no clock sink) |
+| `rz_reset_sync` | default | 109 | +939.2 ps | +21.3 ps | +1,019.0 ps | +22.7 ps | 0 | 0 | pass |
 
 `doc/layout.rst` plans the runs that take every module through the flow in
 pieces of at most about 60,000 cells (`PNR_RUNS` in `syn/pnr.mk`), with the
 RAMs as fakeram-style macros whose views `syn/pnr/rams.py` makes per run.
-The five runs above passed, but they timed their ports from the clock port;
-the flow now measures port delays from the clock tree (`syn/pnr/repair.tcl`),
-which makes output hold harder, so they must run again. Of the others,
+The L1's sequencer has no flop, so it has no clock tree and its ports are
+timed from the clock port, which is exact there. Of the others,
 `rz_xbar_rsp_cu` stopped in pin placement (more pins than the die edge at
 40% utilization, since lowered), `rz_l2_rsp_port` was stopped for lack of
 memory in detailed routing, `rz_l1_fill` (the first run with a RAM macro)
@@ -248,7 +252,8 @@ and passes the top-level test `latency` against the reference model in
 Verilator (`make gls-test`, 16 cycles for an L1 miss that hits in the L2,
 as in the RTL), and `rand_small_s1` run by hand on the same binary also
 passed. That netlist was synthesized from the RTL before the retiming of
-the L1 and the bank, and neither check has run on the current RTL. The
+the L1 and the bank and before the control block got its own reset, and
+neither check has run on the current RTL. The
 forced-X copy of the reset bench (`make gls-reset-x`), which shows that the
 check fails on an X, was stopped for lack of memory in every try, so that
 has not been shown on this netlist.
