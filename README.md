@@ -279,8 +279,8 @@ has not been shown on this netlist.
   are the best figures of the two rounds (the column was -79.0 ps and the
   bank -2,306 ps before them), and `doc/synthesis.rst` gives the paths left.
   Hold is not checked by `make synth`.
-- Five small parts have passed `make pnr`, but with port delays taken from
-  the clock port, and no unit or large part has. The netlist checks passed
+- Five small parts pass `make pnr` under the four-way criterion, and no
+  unit or large part has. The netlist checks passed
   on a netlist of the RTL before the L1 and the bank were retimed, and the
   forced-X run of the reset bench has not finished (see Synthesis and
   layout). The release waits for these.
@@ -301,7 +301,8 @@ has not been shown on this netlist.
   registered boundaries (56.8% and 28.5% before). They can be built with a
   deeper crossbar.
 - The promoted acquire with 16 dirty lines in the flag's bank meets its
-  limit of 112 cycles by 6 cycles at 16x8 (`promo_latency`, 106 cycles). It
+  limit of 112 cycles by 6 cycles at 16x8 (`promo_latency`, 106 cycles),
+  and the promoted acquire fence by 5 (107 cycles). It
   needed the second reserved request slot per pair, because the registered
   boundaries lengthened the credit loop (design review finding B1).
 - The cover point `l2_walk_retry_pending_c` (a walk visit that finds its
@@ -321,11 +322,13 @@ has not been shown on this netlist.
   since. The MSHR harness does not drive the keep RAM or owed grants, the
   memory port's drains are not driven, and the detector's release bound is
   proved only without evictions of pending entries.
-- The waiver of mutant M027 (reset value of `out_bank_q`) was not checked
-  again after the L1 issue stage gained its queue-head registers and its
-  staging register. M003 was proved equivalent again on the crossbar with
-  its send decode (`dv/mutants/equiv.sh`, 1,721 s), and M028 on the
-  retimed L1 (382 s). M022 (bank decision) was proved before the bank was
+- The waiver of mutant M027 (reset value of `out_bank_q`, now the bank
+  mask of the L1's output register) was checked again by reading the L1
+  issue stage with its fence groups, and its test was run again, which the
+  mutant survives. M003 was proved equivalent again on the crossbar with
+  its send decode (`dv/mutants/equiv.sh`, 1,721 s), before the request
+  side took bank masks (the mutant is in the response side), and M028 on
+  the L1 with fence groups (132 s). M022 (bank decision) was proved before the bank was
   retimed (1,504 s) and not again since, and M015 and M033 were proved on
   modules that have not changed.
 - The reference model's order search of mixed blocks has no bound below its
@@ -370,6 +373,12 @@ has not been shown on this netlist.
 - The throughput figures count accepted requests at the CU ports. Requests
   held in the L1's miss entries and WCB can make them overstate the banks'
   own rate by a few percent.
+- The control block resets two or three clock edges after `rst_ni` falls,
+  so at power-up `PREADY`, `PRDATA` and `PSLVERR` are undefined until
+  `clk_i` has made three rising edges with `rst_ni` low, and the APB master
+  must keep `PSEL` low until then. The path from the control reset through
+  the clear arcs of the response flops to the APB outputs is not timed,
+  because the installed OpenSTA leaves preset and clear arcs off.
 - After a mid-traffic reset the testbench checks the AXI response channels
   only for ready staying low through edge 3, because nothing can be
   outstanding at edge 4.
