@@ -330,7 +330,8 @@ has not been shown on this netlist.
   side took bank masks (the mutant is in the response side), and M028 on
   the L1 with fence groups (132 s). M022 (bank decision) was proved before the bank was
   retimed (1,504 s) and not again since, and M015 and M033 were proved on
-  modules that have not changed.
+  modules whose logic has not changed since (`rz_ctrl` changed only in its
+  assertions).
 - The reference model's order search of mixed blocks has no bound below its
   step limit. It decided every block of `sys_mixed_words` at 4x2 with
   `+waves=8 +ops=80` for seeds 1 to 60, taking at most 140,062 steps in one
