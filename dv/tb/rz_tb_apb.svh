@@ -2,6 +2,9 @@
 class rz_tb_apb;
   virtual rz_tb_if vif;
   bit check_wait_states = 1'b1;
+  // Take the response 1 ps before the rising edge, as a master's flops would,
+  // rather than 1 ns after the falling edge
+  bit sample_at_edge;
   int transfers;
   longint done_cycle;
   int last_waits;
@@ -18,6 +21,11 @@ class rz_tb_apb;
     end
     vif.apb_req = req;
   endfunction
+
+  task automatic settle();
+    if (sample_at_edge) #(real'(ClkPeriod) / 2.0 - 0.001);
+    else #1;
+  endtask
 
   // Setup phase at the next rising edge, access phase after it
   task automatic xfer(bit write, int unsigned addr, bit [31:0] wdata, bit [3:0] strb,
@@ -38,7 +46,7 @@ class rz_tb_apb;
     @(negedge vif.clk);
     req.penable = 1'b1;
     vif.apb_req = req;
-    #1;
+    settle();
     while (!vif.apb_rsp.pready) begin
       waits++;
       if (waits > 64) begin
@@ -46,7 +54,7 @@ class rz_tb_apb;
         break;
       end
       @(negedge vif.clk);
-      #1;
+      settle();
     end
     if (waits != 0 && check_wait_states)
       tb_error($sformatf("APB: %0d wait states at 0x%03h", waits, addr));

@@ -8,6 +8,7 @@
       "promo_drain_own_loads": test_promo_drain_own_loads();
       "cu_valid_held": test_cu_valid_held();
       "wb_refetch_aw_stall": test_wb_refetch_aw_stall();
+      "reset_apb_edge": test_reset_apb_edge();
       default: found = 1'b0;
     endcase
   endtask
@@ -135,12 +136,12 @@
   // promoted acquire is still waiting. After the release every CU port gets
   // one request, first driven for edge 4, and the APB port a read of
   // WCB_CTRL, whose reset value differs from the value written before. With
-  // +apb_start=edge3 the read's setup phase is sampled at edge 3, so it ends
-  // at edge 4 with no wait state. With edge2 the setup phase is sampled at
-  // edge 2, while the control block is still in reset, and with reset the
-  // read is in its access phase when rst_ni is asserted. Both of those must
-  // end at edge 4 after one or more wait states. Then the same traffic runs
-  // again.
+  // +apb_start=edge3 or edge2 the read's setup phase is sampled at that edge,
+  // while the control block is still in reset, so it must end at edge 6
+  // after two or three wait states with the reset value. With reset the read
+  // is in its access phase when rst_ni is asserted, so it ends at E1 with no
+  // wait state and returns the value written before. Then the same traffic
+  // runs again.
   task test_reset_one_bank();
     int bank = NumBanks - 1;
     int pairs = (NumCu >= 4) ? 2 : 1;
@@ -193,7 +194,7 @@
 
     // The APB read, and the CU requests queued after the drive for edge 3 so
     // that the drivers offer them for edge 4
-    env.apb.check_wait_states = (apb_start == "edge3");
+    env.apb.check_wait_states = (apb_start == "reset");
     fork
       begin
         if (apb_start == "edge3") wait_after_release(mark, 1);
@@ -243,14 +244,27 @@
     done.get(NumCu);
     env.apb.check_wait_states = 1'b1;
 
-    apb_edge = env.apb.done_cycle - env.release_cycle + 1;
-    $display("APB read of WCB_CTRL (%s): %08h, PSLVERR %0d, ended at edge %0d after %0d wait states",
-             apb_start, wcb_value, apb_slverr, apb_edge, env.apb.last_waits);
-    if (apb_slverr || wcb_value != spec_reset("WCB_CTRL"))
-      tb_error($sformatf("APB read of WCB_CTRL after reset gave %08h, PSLVERR %0d", wcb_value,
-                         apb_slverr));
-    if (apb_edge != 4)
-      tb_error($sformatf("APB read started %s ended at edge %0d, not edge 4", apb_start, apb_edge));
+    if (apb_start == "reset") begin
+      apb_edge = env.apb.done_cycle - env.assert_cycle + 1;
+      $display("APB read of WCB_CTRL (%s): %08h, PSLVERR %0d, ended at E%0d after %0d wait states",
+               apb_start, wcb_value, apb_slverr, apb_edge, env.apb.last_waits);
+      if (apb_slverr || wcb_value != WcbNoAge)
+        tb_error($sformatf("APB read of WCB_CTRL ending at E1 gave %08h, PSLVERR %0d", wcb_value,
+                           apb_slverr));
+      if (apb_edge != 1)
+        tb_error($sformatf("APB read in its access phase at the reset ended at E%0d, not E1",
+                           apb_edge));
+    end else begin
+      apb_edge = env.apb.done_cycle - env.release_cycle + 1;
+      $display("APB read of WCB_CTRL (%s): %08h, PSLVERR %0d, ended at edge %0d after %0d wait states",
+               apb_start, wcb_value, apb_slverr, apb_edge, env.apb.last_waits);
+      if (apb_slverr || wcb_value != spec_reset("WCB_CTRL"))
+        tb_error($sformatf("APB read of WCB_CTRL after reset gave %08h, PSLVERR %0d", wcb_value,
+                           apb_slverr));
+      if (apb_edge != 6)
+        tb_error($sformatf("APB read started %s ended at edge %0d, not edge 6", apb_start,
+                           apb_edge));
+    end
     foreach (first[c]) begin
       longint offered = first[c].offer_cycle - env.release_cycle + 1;
       longint accepted = first[c].issue_cycle - env.release_cycle + 1;
@@ -671,3 +685,191 @@
     foreach (lines[i]) total += env.mem.writes_of(lines[i]);
     return total;
   endfunction
+
+  // APB transfers around a reset asserted just before a rising edge. Index 0
+  // is the transfer in its access phase at the assertion, 1 the one left
+  // waiting. Kept here because forked threads see copies of a task's locals.
+  bit [31:0] edge_data[2];
+  bit edge_slverr[2];
+  int edge_waits[2];
+  longint edge_setup[2];
+  longint edge_done[2];
+
+  typedef enum int {
+    EdgeReadWcbCtrl,
+    EdgeWriteWcbCtrl,
+    EdgeReadErrAddrLo,
+    EdgeWriteIrqEnable,
+    EdgeReadId,
+    EdgeReadUnmapped,
+    EdgeWriteUnprivileged
+  } edge_kind_e;
+
+  function string edge_kind_name(edge_kind_e kind);
+    case (kind)
+      EdgeReadWcbCtrl: return "read of WCB_CTRL";
+      EdgeWriteWcbCtrl: return "write of WCB_CTRL";
+      EdgeReadErrAddrLo: return "read of ERR_ADDR_LO";
+      EdgeWriteIrqEnable: return "write of IRQ_ENABLE";
+      EdgeReadId: return "read of ID";
+      EdgeReadUnmapped: return "read of 0x040";
+      default: return "unprivileged write of WCB_CTRL";
+    endcase
+  endfunction
+
+  task automatic edge_transfer(int index, edge_kind_e kind, bit [31:0] wdata);
+    bit write = kind inside {EdgeWriteWcbCtrl, EdgeWriteIrqEnable, EdgeWriteUnprivileged};
+    bit [2:0] prot = (kind == EdgeWriteUnprivileged) ? 3'b000 : 3'b001;
+    int unsigned addr;
+    case (kind)
+      EdgeReadWcbCtrl, EdgeWriteWcbCtrl, EdgeWriteUnprivileged: addr = reg_offset("WCB_CTRL");
+      EdgeReadErrAddrLo: addr = reg_offset("ERR_ADDR_LO");
+      EdgeWriteIrqEnable: addr = reg_offset("IRQ_ENABLE");
+      EdgeReadId: addr = reg_offset("ID");
+      default: addr = 12'h040;
+    endcase
+    edge_setup[index] = env.cycle + 1;
+    env.apb.xfer(write, addr, wdata, 4'hF, prot, edge_data[index], edge_slverr[index]);
+    edge_waits[index] = env.apb.last_waits;
+    edge_done[index] = env.apb.done_cycle;
+  endtask
+
+  // Expected PRDATA (reads only) and PSLVERR
+  function bit edge_expect(edge_kind_e kind, bit [31:0] data, bit slverr, bit [31:0] wcb_ctrl,
+                           bit [31:0] err_addr_lo);
+    case (kind)
+      EdgeReadWcbCtrl: return !slverr && data == wcb_ctrl;
+      EdgeReadErrAddrLo: return !slverr && data == err_addr_lo;
+      EdgeReadId: return !slverr && data == rz_tb_reg_reset("ID");
+      EdgeReadUnmapped: return slverr && data == 32'h0;
+      EdgeWriteUnprivileged: return slverr;
+      default: return !slverr;
+    endcase
+  endfunction
+
+  // One round: registers set away from their reset values and irq_o high,
+  // then transfer 0 ends at E1 or E2 while rst_ni falls lead_ps before E1,
+  // and transfer 1 has its setup phase sampled at release edge second_start
+  // or as soon after transfer 0 as the master can.
+  task automatic edge_round(int round, edge_kind_e first, int lead_ps, int access_edge,
+                            edge_kind_e second, int second_start, int hold);
+    bit [31:0] wcb_reset = rz_tb_reg_reset("WCB_CTRL");
+    bit [31:0] wcb_before = 32'(rng64()) & WcbCtrlMask;
+    bit [31:0] wcb_after = 32'(rng64()) & WcbCtrlMask;
+    bit [31:0] first_wdata = 32'(rng64());
+    longint unsigned err_addr = (fresh_line(round) & ~64'h3F) + 4;
+    string names[$];
+    longint first_edge;
+    longint second_setup;
+    longint second_edge;
+    rz_tb_txn t;
+    semaphore apb_done = new(0);
+
+    if (wcb_before == wcb_reset) wcb_before ^= 32'h1;
+    if (wcb_after == wcb_reset) wcb_after ^= 32'h2;
+    for (int i = 0; i < rz_tb_reg_count(); i++)
+      if (rz_tb_reg_has_reset(rz_tb_reg_name(i))) names.push_back(rz_tb_reg_name(i));
+
+    // Values to lose
+    reg_write("WCB_CTRL", wcb_before);
+    reg_expect("WCB_CTRL", wcb_before, $sformatf("round %0d, before the reset", round));
+    reg_write("IRQ_ENABLE", 32'h4);
+    t = make_atomic(RZ_AMO_ADD, RZ_ORD_RELAXED, RZ_SCOPE_AGENT, err_addr, 1'b1, 1, 0);
+    access(0, 0, t, 1);
+    env.wait_cycles(10);
+    reg_expect("ERR_ADDR_LO", 32'(err_addr), $sformatf("round %0d, before the reset", round));
+    irq_expect(1'b1, $sformatf("round %0d, before the reset", round));
+
+    // Transfer 0, the reset, and transfer 1
+    env.wait_cycles(1);
+    env.apb.check_wait_states = 1'b0;
+    fork
+      begin
+        longint start;
+        edge_transfer(0, first, first_wdata);
+        #2;
+        start = env.assert_cycle + hold + second_start - 2;
+        while (env.cycle < start) env.wait_cycles(1);
+        edge_transfer(1, second, wcb_after);
+        apb_done.put();
+      end
+    join_none
+    if (access_edge == 1) env.wait_cycles(1);
+    env.reset_lead_ps = lead_ps;
+    env.reset_block(hold);
+    env.reset_lead_ps = 0;
+    apb_done.get();
+    env.apb.check_wait_states = 1'b1;
+
+    first_edge = edge_done[0] - env.assert_cycle + 1;
+    second_setup = edge_setup[1] - env.release_cycle + 1;
+    second_edge = edge_done[1] - env.release_cycle + 1;
+    $display("round %0d: rst_ni %0d ps before E1 for %0d cycles. %s ended at E%0d after %0d wait states (%08h, PSLVERR %0d). %s with its setup phase at edge %0d (E%0d) ended at edge %0d after %0d wait states (%08h, PSLVERR %0d)",
+             round, lead_ps, hold, edge_kind_name(first), first_edge, edge_waits[0],
+             edge_data[0], edge_slverr[0], edge_kind_name(second), second_setup,
+             edge_setup[1] - env.assert_cycle + 1, second_edge, edge_waits[1], edge_data[1],
+             edge_slverr[1]);
+
+    // Transfer 0 completes against the registers as they were
+    if (first_edge != access_edge || edge_waits[0] != 0)
+      tb_error($sformatf("round %0d: %s with its access phase ending at E%0d ended at E%0d after %0d wait states",
+                         round, edge_kind_name(first), access_edge, first_edge, edge_waits[0]));
+    if (!edge_expect(first, edge_data[0], edge_slverr[0], wcb_before, 32'(err_addr)))
+      tb_error($sformatf("round %0d: %s ending at E%0d gave %08h, PSLVERR %0d, against the registers before the reset",
+                         round, edge_kind_name(first), access_edge, edge_data[0],
+                         edge_slverr[0]));
+
+    // Transfer 1 waits for release edge 6 and sees the reset values
+    if (second_edge != 6)
+      tb_error($sformatf("round %0d: %s with its setup phase at edge %0d ended at edge %0d, not edge 6",
+                         round, edge_kind_name(second), second_setup, second_edge));
+    if (!edge_expect(second, edge_data[1], edge_slverr[1], wcb_reset,
+                     rz_tb_reg_reset("ERR_ADDR_LO")))
+      tb_error($sformatf("round %0d: %s after the reset gave %08h, PSLVERR %0d", round,
+                         edge_kind_name(second), edge_data[1], edge_slverr[1]));
+
+    // Reset values from the header
+    foreach (names[i]) begin
+      if (names[i] == "WCB_CTRL" && second == EdgeWriteWcbCtrl)
+        reg_expect(names[i], wcb_after, $sformatf("round %0d, written at edge 6", round));
+      else
+        reg_expect(names[i], rz_tb_reg_reset(names[i]),
+                   $sformatf("round %0d, after the reset", round));
+    end
+    if (vif.irq !== 1'b0) tb_error($sformatf("round %0d: irq_o high after the reset", round));
+  endtask
+
+  // rst_ni falls 20 ps to 4 ns before the rising edge that ends an APB
+  // access phase, with a read or a write in that phase and another transfer
+  // behind it. rz_tb_top checks that the APB response changes only at rising
+  // edges and that irq_o, high before each reset, stays low after it.
+  task test_reset_apb_edge();
+    edge_kind_e seconds[4] = '{EdgeReadWcbCtrl, EdgeWriteWcbCtrl, EdgeReadErrAddrLo,
+                               EdgeReadUnmapped};
+    int holds[5] = '{1, 2, 3, 5, 8};
+    int round = 0;
+
+    promo_quiet_drivers();
+    env.apb.sample_at_edge = 1'b1;
+
+    // Every kind at 20 and 200 ps before E1
+    for (int kind = 0; kind <= int'(EdgeWriteUnprivileged); kind++) begin
+      for (int wide = 0; wide < 2; wide++) begin
+        edge_round(round, edge_kind_e'(kind), wide ? 200 : 20, 1, seconds[round % 4], round % 6,
+                   holds[round % 5]);
+        round++;
+      end
+    end
+
+    // A read and a write ending at E2, and two wider leads
+    for (int i = 0; i < 4; i++) begin
+      edge_round(round, (i < 2) ? EdgeReadWcbCtrl : EdgeWriteWcbCtrl, (i % 2) ? 200 : 20, 2,
+                 seconds[round % 4], round % 6, holds[round % 5]);
+      round++;
+    end
+    edge_round(round, EdgeReadErrAddrLo, 1000, 1, seconds[round % 4], round % 6, holds[round % 5]);
+    round++;
+    edge_round(round, EdgeWriteIrqEnable, 4000, 1, seconds[round % 4], round % 6,
+               holds[round % 5]);
+    env.apb.sample_at_edge = 1'b0;
+  endtask

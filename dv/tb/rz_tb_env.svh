@@ -16,7 +16,14 @@ class rz_tb_env;
   // Reset sequencing in the clock loop
   int reset_hold;
   bit in_reset;
+  longint assert_cycle = -1;
   longint release_cycle = -1;
+
+  // Nonzero moves the fall of rst_ni from the falling edge to this many
+  // picoseconds before the next rising edge (1 to 4999). The CUs and the
+  // memory go quiet at the falling edge as before, so a test that sets it
+  // keeps them idle.
+  int reset_lead_ps;
 
   bit check_memory;
   bit trace;
@@ -47,6 +54,7 @@ class rz_tb_env;
       cycle++;
       tb_cycle = cycle;
       step_reset();
+      if (in_reset && cycle == assert_cycle && reset_lead_ps != 0) fall_before_edge();
 
       foreach (cus[c]) cus[c].drive(!in_reset);
       mem.drive(cycle, in_reset);
@@ -66,8 +74,9 @@ class rz_tb_env;
     // The release comes at a later falling edge than the assertion, so a
     // hold of one cycle still resets the block
     if (!in_reset) begin
-      vif.rst_n = 1'b0;
+      if (reset_lead_ps == 0) vif.rst_n = 1'b0;
       in_reset = 1'b1;
+      assert_cycle = cycle;
       abandon_all();
       return;
     end
@@ -82,6 +91,16 @@ class rz_tb_env;
       last_progress = cycle;
     end
   endfunction
+
+  task fall_before_edge();
+    realtime delay = real'(ClkPeriod) / 2.0 - real'(reset_lead_ps) / 1000.0;
+    fork
+      begin
+        #(delay);
+        vif.rst_n = 1'b0;
+      end
+    join_none
+  endtask
 
   function void abandon_all();
     epoch++;

@@ -351,6 +351,7 @@
     int hold = rng_range(2, 8);
     bit [31:0] id_value;
     bit slverr;
+    longint apb_edge;
     semaphore done = new(0);
     rz_tb_txn trigger;
 
@@ -393,9 +394,13 @@
       join_none
     end
     @(negedge vif.clk);
+    env.apb.check_wait_states = 1'b0;
     env.apb.xfer(1'b0, reg_offset("ID"), '0, 4'h0, 3'b001, id_value, slverr);
-    if (slverr || id_value != spec_reset("ID"))
-      tb_error($sformatf("ID read at edge 4 gave %08h, PSLVERR %0d", id_value, slverr));
+    env.apb.check_wait_states = 1'b1;
+    apb_edge = env.apb.done_cycle - env.release_cycle + 1;
+    if (slverr || id_value != spec_reset("ID") || apb_edge != 6)
+      tb_error($sformatf("ID read after the release ended at edge %0d with %08h, PSLVERR %0d",
+                         apb_edge, id_value, slverr));
     done.get(NumCu);
     foreach (env.cus[c]) begin
       longint edge_index = env.cus[c].first_handshake - env.release_cycle + 1;

@@ -136,6 +136,10 @@ class rz_tb_tests;
       env.run_clock();
     join_none
     env.reset_block(5);
+
+    // The first APB transfer can complete at release edge 6, so tests start
+    // in time to sample a setup phase at edge 5
+    while (env.cycle < env.release_cycle + 3) env.wait_cycles(1);
     $display("test %s seed %0d: %0d CUs, %0d banks, %0d ports", name, seed, NumCu, NumBanks,
              NumPorts);
 
@@ -588,7 +592,8 @@ class rz_tb_tests;
     reg_write("ERR_STATUS", 32'hF);
   endtask
 
-  // Reset in mid-traffic, then an access on every port at edge 4
+  // Reset in mid-traffic, then an access on every port as early as it can
+  // complete
   task test_reset_mid();
     rz_tb_traffic traffic = make_traffic("small");
     longint unsigned probe = fresh_line(11) & ~64'h3F;
@@ -596,6 +601,7 @@ class rz_tb_tests;
     int run_cycles = rng_range(300, 3000);
     bit [31:0] id_value;
     bit slverr;
+    longint apb_edge;
     semaphore done = new(0);
 
     reg_write("WCB_CTRL", 32'h0200_0008);
@@ -621,9 +627,13 @@ class rz_tb_tests;
       join_none
     end
     @(negedge vif.clk);
+    env.apb.check_wait_states = 1'b0;
     env.apb.xfer(1'b0, reg_offset("ID"), '0, 4'h0, 3'b001, id_value, slverr);
-    if (slverr || id_value != spec_reset("ID"))
-      tb_error($sformatf("ID read at edge 4 gave %08h, PSLVERR %0d", id_value, slverr));
+    env.apb.check_wait_states = 1'b1;
+    apb_edge = env.apb.done_cycle - env.release_cycle + 1;
+    if (slverr || id_value != spec_reset("ID") || apb_edge != 6)
+      tb_error($sformatf("ID read after the release ended at edge %0d with %08h, PSLVERR %0d",
+                         apb_edge, id_value, slverr));
     done.get(NumCu);
     foreach (env.cus[c]) begin
       longint edge_index = env.cus[c].first_handshake - env.release_cycle + 1;
