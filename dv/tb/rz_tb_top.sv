@@ -62,9 +62,9 @@ module rz_tb_top;
            reset_edges_q + 3'd1, tb_if.cu_req_ready, tb_if.cu_rsp_valid, axi_active,
            axi_detail());
 
-  // Rising edges since rst_ni fell and since it rose again. E1 is the first
-  // rising edge after the fall, and it is told apart by a count of falls
-  // because rst_ni may fall only picoseconds before it.
+  // Rising edges since rst_ni fell and since it rose again, both saturating
+  // at 9. E1 is the first rising edge after the fall, and it is told apart
+  // by a count of falls because rst_ni may fall only picoseconds before it.
   int unsigned rst_falls = 0;
   int unsigned rst_falls_q = 0;
   int fall_edges_q = 9;
