@@ -308,6 +308,7 @@
     int y = 1;
     int bank = 0;
     int rounds = arg_int("rounds", 12);
+    int max_rounds = arg_int("max_rounds", 48);
     longint unsigned base = promo_region(73);
     longint unsigned stream_base = promo_region(74);
     string kinds[3] = '{"one_bank", "behind_load", "spread"};
@@ -353,7 +354,12 @@
       end
     end
 
-    for (int round = 0; round < rounds; round++) begin
+    // Whether a round meets the case depends on where the refused load falls
+    // against the drain, so rounds go on past the first ones until both kinds
+    // that must meet it have done so.
+    for (int round = 0;
+         round < rounds || ((exercised[0] == 0 || exercised[1] == 0) && round < max_rounds);
+         round++) begin
       int kind = round % 3;
       longint unsigned flag = bank_line(base, bank, 16 * round);
       longint unsigned lines[$];
