@@ -9,6 +9,7 @@
       "cu_valid_held": test_cu_valid_held();
       "wb_refetch_aw_stall": test_wb_refetch_aw_stall();
       "reset_apb_edge": test_reset_apb_edge();
+      "reset_short_pulse": test_reset_short_pulse();
       default: found = 1'b0;
     endcase
   endtask
@@ -878,4 +879,46 @@
     edge_round(round, EdgeWriteIrqEnable, 4000, 1, seconds[round % 4], round % 6,
                holds[round % 5]);
     env.apb.sample_at_edge = 1'b0;
+  endtask
+
+  // An rst_ni pulse that falls and rises between two rising edges, while a
+  // maintenance command runs. It resets the units, so it must also reset the
+  // control block, or BUSY would wait for ever on banks that forgot the
+  // command.
+  task test_reset_short_pulse();
+    int pulses_ns[4] = '{1, 3, 6, 7};
+    bit [31:0] value;
+    string names[$];
+
+    for (int i = 0; i < rz_tb_reg_count(); i++)
+      if (rz_tb_reg_has_reset(rz_tb_reg_name(i))) names.push_back(rz_tb_reg_name(i));
+    promo_quiet_drivers();
+
+    foreach (pulses_ns[round]) begin
+      bit [31:0] wcb = 32'(rng64()) & WcbCtrlMask;
+      if (wcb == rz_tb_reg_reset("WCB_CTRL")) wcb ^= 32'h1;
+      reg_write("WCB_CTRL", wcb);
+      reg_write("IRQ_ENABLE", 32'h7);
+      reg_write("MAINT_CMD", 32'h1);
+      env.wait_cycles(20);
+      reg_read("MAINT_CMD", value);
+      if (value[8] !== 1'b1)
+        env.fail_now($sformatf("round %0d: case not run, MAINT_CMD reads %08h before the pulse",
+                               round, value));
+
+      // Low for pulses_ns between the rising edges, which are 10 ns apart
+      @(posedge vif.clk);
+      #2;
+      vif.rst_n = 1'b0;
+      #(pulses_ns[round]);
+      vif.rst_n = 1'b1;
+      env.wait_cycles(12);
+
+      foreach (names[i])
+        reg_expect(names[i], rz_tb_reg_reset(names[i]),
+                   $sformatf("round %0d, after a %0d ns pulse", round, pulses_ns[round]));
+      if (vif.irq !== 1'b0) tb_error($sformatf("round %0d: irq_o high after the pulse", round));
+      $display("reset_short_pulse round %0d: %0d ns pulse reset every register", round,
+               pulses_ns[round]);
+    end
   endtask
