@@ -501,7 +501,9 @@ timing of ``rst_ni``, short pulses and power-up.
      - The two control reset flops sample the main synchronized reset, which
        is low for the whole cycle before its release, so every pulse that
        resets the units reaches them.
-     - TEST_F2
+     - ``reset_short_pulse`` (top) for pulses between two edges. A pulse that
+       ends inside a flop's setup time cannot be simulated without delays,
+       so that case rests on the argument in the fix
    * - F3
      - The proposed outcomes said both that a transfer ending at the second
        edge after the assertion completes against the old registers and that
@@ -511,7 +513,8 @@ timing of ``rst_ni``, short pulses and power-up.
      - The specification states the outcomes against the edges E1 to E3 after
        the fall of ``rst_ni`` and the release edges, gives the one edge (E3)
        whose outcome is free, and lets every other transfer wait for edge 6.
-     - TEST_F3
+     - ``reset_apb_edge_assert``, ``reset_apb_edge2`` and
+       ``reset_apb_in_reset`` (top)
    * - F4
      - At power-up, and from random initial state in the testbench, the
        control block's flops start at random values while the rest of the
@@ -532,7 +535,8 @@ timing of ``rst_ni``, short pulses and power-up.
      - medium
      - ``irq_o`` is ANDed with the top's enable flop, which clears with
        ``rst_ni``.
-     - TEST_F5
+     - ``reset_apb_edge_assert`` (top), whose monitor holds ``irq_o`` low
+       from the fall of ``rst_ni``
    * - F6
      - The proposal added an input flop to every input from the units,
        which would have delayed every event counter by a cycle against the
