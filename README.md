@@ -31,11 +31,14 @@ control block, all on one clock.
   entries with hits under misses, no-install marking of fills in flight, a
   drain engine with the snapshot rule, per-bank issue and agent-scope release
   and acquire handling, and the all-bank system fences around ordered
-  system-scope atomics.
+  system-scope atomics. A fence leaves as one flit to every bank whose
+  queue head it is and that has a credit, so a promoted fence reaches the
+  flag's bank at once.
 - Crossbar: per-pair crosspoint buffers with credits on both networks,
   counted by the senders and returned as registered pulses, a reserved lane
   for drain traffic with two request slots per pair, round-robin
-  arbitration, two cycles each way. Each bank column and CU row decodes its
+  arbitration, two cycles each way. A request flit carries a bank mask,
+  with several bits only for a fence. Each bank column and CU row decodes its
   own senders' valids, and a free crosspoint entry loads the incoming flit
   on every cycle, so a push only sets a valid bit. A crosspoint keeps only
   the fields its lane carries, and the normal lane is one entry deep by
@@ -69,6 +72,9 @@ control block, all on one clock.
   command (flush, invalidate-all) that runs beside traffic, and writable,
   wrapping event counters for promotions, drain commands and evictions of detector
   entries with pending CUs. `sw/rz_scc_regs.h` is the C register header.
+  The control block has a reset of its own that asserts and releases just
+  after clock edges, so an APB master that is not reset with the block sees
+  `PREADY`, `PRDATA` and `PSLVERR` change only at clock edges.
 - Scope-mismatch detector, one slice per bank, looked up in the tag stage
   beside the L2 tags: per-half pending, writer and seen masks, eviction wait,
   fresh drains, drain commands and drain-done on the reserved lanes, and a
