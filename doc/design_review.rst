@@ -501,9 +501,11 @@ timing of ``rst_ni``, short pulses and power-up.
      - The two control reset flops sample the main synchronized reset, which
        is low for the whole cycle before its release, so every pulse that
        resets the units reaches them.
-     - ``reset_short_pulse`` (top) for pulses between two edges. A pulse that
-       ends inside a flop's setup time cannot be simulated without delays,
-       so that case rests on the argument in the fix
+     - ``reset_short_pulse`` (top) for pulses between two edges, which fails
+       in every round with ``BUSY`` still set on a copy whose control reset
+       samples ``rst_ni`` itself. A pulse that ends inside a flop's setup
+       time cannot be simulated without delays, so that case rests on the
+       argument in the fix
    * - F3
      - The proposed outcomes said both that a transfer ending at the second
        edge after the assertion completes against the old registers and that

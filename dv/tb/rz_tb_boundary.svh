@@ -918,7 +918,7 @@
         reg_expect(names[i], rz_tb_reg_reset(names[i]),
                    $sformatf("round %0d, after a %0d ns pulse", round, pulses_ns[round]));
       if (vif.irq !== 1'b0) tb_error($sformatf("round %0d: irq_o high after the pulse", round));
-      $display("reset_short_pulse round %0d: %0d ns pulse reset every register", round,
+      $display("reset_short_pulse round %0d: registers read after a %0d ns pulse", round,
                pulses_ns[round]);
     end
   endtask

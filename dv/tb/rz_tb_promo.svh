@@ -387,6 +387,7 @@
     longint unsigned base = promo_region(12);
     longint unsigned stream_base = promo_region(13);
     int streams = 0;
+    int met = 0;
     semaphore done = new(0);
 
     reg_write("WCB_CTRL", WcbHold);
@@ -414,7 +415,10 @@
       end
     end
 
-    for (int round = 0; round < 4; round++) begin
+    // A read can finish between the check below and the acquire's
+    // handshake, and then no new one may start while the acquire waits, so
+    // rounds go on until four have met the case, up to twelve.
+    for (int round = 0; met < 4 && round < 12; round++) begin
       longint unsigned flag = bank_line(base, bank, 8 * round);
       longint unsigned lines[$];
       int at_issue;
@@ -456,10 +460,14 @@
       $display("latency promo_drain_mshr_full_round%0d %0d cycles, reads outstanding at bank %0d: %0d at issue, %0d to %0d while waiting",
                round, latency_of(t), bank, at_issue, least, most);
       if (at_issue < 64 && most < 64)
-        tb_error($sformatf("bank %0d's MSHRs were not full while the acquire waited (at most %0d reads)",
-                           bank, (at_issue > most) ? at_issue : most));
+        $display("promo_drain_mshr_full round %0d: the case did not arise, bank %0d had at most %0d reads out while the acquire waited",
+                 round, bank, (at_issue > most) ? at_issue : most);
+      else met++;
       load_lines(x, 0, lines);
     end
+    if (met < 4)
+      tb_error($sformatf("bank %0d's MSHRs were full while the acquire waited in only %0d of 12 rounds, 4 needed",
+                         bank, met));
 
     stream_stop = 1;
     done.get(streams);
