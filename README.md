@@ -108,7 +108,7 @@ CI, and the reference model's search figure from a run of
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 61 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 31, 46 and 74 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire fence after a relaxed atomic read of the flag, 0, 1, 8 and 16 dirty lines, worst layout, 16x8 | at most 48, 52, 80 and 112 cycles | 32, 47, 75 and 107 cycles | `make test-top`, test `promo_latency` |
-| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 37 to 47 cycles over four rounds, 49 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
+| Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 41 to 52 cycles over seven rounds, four of which had all 64 MSHRs busy while the acquire waited, 53 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
 | Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | 24 of 24 rounds met the case, 16 with the load still refused at the drain; at most 309 cycles for a given-up line and 356 when the line was snapshotted, with memory reads held by the test until the drain command, and 47 cycles for the other line | `make test-top`, test `promo_drain_normal_lane` |
 | Acquire atomic that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 17 against 17 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 36 against 24 cycles | `make test-top`, test `promo_acquire_latency` |
