@@ -123,8 +123,9 @@ identical parts with little around them, so we time it in three runs, which
      - the row's ports
    * - ``rz_xbar``
      - the glue (``rz_xbar``, ``rz_xbar_req_net`` and ``rz_xbar_rsp_net``,
-       which only carry the sends to every part, tie each part's index and
-       route the credit pulses) with the 24 parts as black boxes
+       which only carry the sends to every part, give each column its bit
+       of every bank mask, tie each row's index and route the credit pulses)
+       with the 24 parts as black boxes
      - the crossbar's ports and every pin of the black boxes
 
 Every path of the crossbar lies inside a part, inside the glue, or between
@@ -138,9 +139,10 @@ the glue and ended in a part would get the crossbar's share at the port and
 the part's share at the pin, and the glue would keep what lies between.
 
 The glue has no such gates. Every part port is wired straight to a crossbar
-port, as a column's ``push_valid_i`` is to ``cu_req_valid_i`` and its
-``push_flit_i`` to ``cu_req_i``, or tied to a constant, as a column's
-``bank_index_i`` is to its bank number. Such a part port takes the class of
+port, as a column's ``push_valid_i`` is to ``cu_req_valid_i``, its
+``push_flit_i`` to ``cu_req_i`` and bit c of its ``push_select_i`` to bit b
+of ``cu_req_banks_i[c]`` for column b, or tied to a constant, as a row's
+``cu_index_i`` is to its CU number. Such a part port takes the class of
 the crossbar port, and its whole budget is checked in the part's run, so a
 column has the crossbar's 65% of the cycle for its send decode and the FIFO
 valid bits behind it. The wire through the glue is then the wire between two
@@ -148,9 +150,10 @@ units, for which the rule keeps a tenth of the cycle. The glue's run sets a
 false path from every crossbar port to the part pins on its net (and from
 part pins to the ports they drive) rather than check that wire against a
 budget of nothing. Paths from such a port to cells of the glue would stay
-timed, and with none left the glue's run reports no path at all. The index
-inputs are false paths in the parts' runs and carry no timing in the black
-boxes.
+timed, and with none left the glue's run reports no path at all. A row's
+index input is a false path in the row's run and carries no timing in the
+black box. A column has no index, because its select bits already name its
+senders.
 
 A column is the largest of the three runs, about 140,000 cells from Yosys
 and 164,000 instances once buffered. OpenROAD places and times it at the
@@ -158,9 +161,10 @@ full 16 CUs in 44 minutes with 1.3 GB, so no column is timed at a
 smaller configuration.
 
 The wires from the crossbar's ports through the glue to the part pins are
-timed in no run. In a placed crossbar a sender's valid, bank and lane reach
-all eight columns (or all 16 rows), so these are long nets that the tenth of
-the cycle kept for a wire between two units must cover.
+timed in no run. In a placed crossbar a sender's valid and lane reach all
+eight columns (or all 16 rows), and each bit of its bank mask reaches one
+column, so these are long nets that the tenth of the cycle kept for a wire
+between two units must cover.
 
 Port budgets
 ------------
@@ -218,9 +222,9 @@ go untimed. A layout flow can source the same file. Every unit's reset
 so it is flop on both sides and timed by the recovery checks. The control
 block's reset also clears its APB response flops. OpenSTA does not time
 through clear arcs, so no run checks how soon after the edge ``apb_rsp_o``
-settles when that reset asserts. ``bank_index_i``
-is tied to a constant at the top level and is a false path, as are the
-index inputs of the crossbar's parts.
+settles when that reset asserts. The bank's ``bank_index_i`` is tied to a
+constant at the top level and is a false path, as is the index input of a
+crossbar row.
 
 Outside the block, the CUs, the AXI slaves and the APB master are taken to
 register their side, and the few gates in ``rz_scc`` that hold the CU and
@@ -263,7 +267,7 @@ on the other side gets the smaller share, which it meets with room to spare.
 
    ``rz_l1``, ``xreq_valid_o``, flop, ``rz_xbar``, ``cu_req_valid_i``, logic, 25, 65
    ``rz_l1``, ``xreq_o``, flop, ``rz_xbar``, ``cu_req_i``, flop, 45, 45
-   ``rz_l1``, ``xreq_bank_o``, flop, ``rz_xbar``, ``cu_req_bank_i``, logic, 25, 65
+   ``rz_l1``, ``xreq_banks_o``, flop, ``rz_xbar``, ``cu_req_banks_i``, logic, 25, 65
    ``rz_l1``, ``xreq_lane_o``, flop, ``rz_xbar``, ``cu_req_lane_i``, logic, 25, 65
    ``rz_xbar``, ``cu_req_credit_normal_o``, flop, ``rz_l1``, ``xreq_credit_normal_i``, flop, 45, 45
    ``rz_xbar``, ``cu_req_credit_reserved_o``, flop, ``rz_l1``, ``xreq_credit_reserved_i``, flop, 45, 45
@@ -327,13 +331,10 @@ facing the sender's output register.
      - Class
      - Far side
    * - ``rz_xbar_req_bank``
-     - ``bank_index_i``
-     - const
-     - const (tied in the glue)
-   * - ``rz_xbar_req_bank``
-     - ``push_valid_i``, ``push_bank_i``, ``push_lane_i``
+     - ``push_valid_i``, ``push_select_i``, ``push_lane_i``
      - logic
-     - flop (``cu_req_valid_i``, ``cu_req_bank_i``, ``cu_req_lane_i``)
+     - flop (``cu_req_valid_i``, the column's bit of every ``cu_req_banks_i``,
+       ``cu_req_lane_i``)
    * - ``rz_xbar_req_bank``
      - ``push_flit_i``
      - flop

@@ -49,7 +49,7 @@ dict set rz_budget_ports rz_xbar {
   rst_ni                     flop  flop
   cu_req_valid_i             logic flop
   cu_req_i                   flop  flop
-  cu_req_bank_i              logic flop
+  cu_req_banks_i             logic flop
   cu_req_lane_i              logic flop
   cu_req_credit_normal_o     flop  flop
   cu_req_credit_reserved_o   flop  flop
@@ -75,9 +75,8 @@ dict set rz_budget_ports rz_xbar {
 # a port of the crossbar takes that port's class.
 dict set rz_budget_ports rz_xbar_req_bank {
   rst_ni            flop  flop
-  bank_index_i      const const
   push_valid_i      logic flop
-  push_bank_i       logic flop
+  push_select_i     logic flop
   push_lane_i       logic flop
   push_flit_i       flop  flop
   req_valid_o       flop  logic
