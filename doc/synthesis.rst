@@ -155,10 +155,10 @@ index input is a false path in the row's run and carries no timing in the
 black box. A column has no index, because its select bits already name its
 senders.
 
-A column is the largest of the three runs, about 140,000 cells from Yosys
-and 164,000 instances once buffered. OpenROAD places and times it at the
-full 16 CUs in 44 minutes with 1.3 GB, so no column is timed at a
-smaller configuration.
+A column is the largest of the three runs, about 141,000 cells from Yosys
+and 163,000 instances once buffered. OpenROAD places and times it at the
+full 16 CUs in 14 to 44 minutes with 1.3 GB, depending on the load of the
+machine, so no column is timed at a smaller configuration.
 
 The wires from the crossbar's ports through the glue to the part pins are
 timed in no run. In a placed crossbar a sender's valid and lane reach all
@@ -373,13 +373,16 @@ Results
 -------
 
 The figures below come from ``make synth``, and ``syn/report.sh`` prints
-them from the reports in ``build/syn/<unit>``. The control block and the
-memory port were run once their registered boundaries were merged, the bank
-once all five units had theirs, and the crossbar once its send decode had
-moved into its parts. Their RTL has not changed since those runs, except the
-bank's (see its paragraph below). The cells are the instances of the timing
-run after ``repair_timing``, port buffers included, and the area leaves out
-the RAM black boxes. The slack after ``repair_design`` is the sized state,
+them from the reports in ``build/syn/<unit>``. The control block, the L1 and
+the crossbar were run on the RTL in which the L1 sends a fence to several
+banks in one flit, the crossbar takes a bank mask with every request and
+the control block has its own reset, one unit at a time
+(``make synth SYN_UNITS=rz_ctrl``, then ``rz_l1``, then ``rz_xbar``). The
+memory port was run once its registered boundary was merged and the bank
+once all five units had theirs, and those rows are kept from those runs
+(see the bank's paragraph below for its RTL). The cells are the instances
+of the timing run after ``repair_timing``, port buffers included, and the
+area leaves out the RAM black boxes. The slack after ``repair_design`` is the sized state,
 before ``repair_timing`` works on the worst paths. The time is the
 wall-clock time of the run on the shared machine, and the peak memory that
 of the run's OpenROAD process.
@@ -399,7 +402,7 @@ of the run's OpenROAD process.
      - Time (min)
      - Worst path
    * - ``rz_ctrl``
-     - ``make synth SYN_UNITS="rz_ctrl rz_mem_port"``
+     - ``make synth SYN_UNITS=rz_ctrl``
      - 5,086
      - 713
      - +102.9
@@ -407,7 +410,7 @@ of the run's OpenROAD process.
      - 0
      - 0
      - 0.2
-     - 1
+     - 0.1
      - ``apb_req_i[0]`` to ``event_count_q``
    * - ``rz_mem_port``
      - ``make synth SYN_UNITS="rz_ctrl rz_mem_port"``
@@ -422,14 +425,14 @@ of the run's OpenROAD process.
      - ``u_rd.check_q`` to ``u_rd.park_mask_q``
    * - ``rz_xbar`` glue
      - ``make synth SYN_UNITS=rz_xbar``
-     - 28,905
-     - 2,331
+     - 28,961
+     - 2,341
      - no path
      - no path
      - 0
      - 0
      - 1.0
-     - 5
+     - 2
      - none
    * - ``rz_xbar_rsp_cu``
      - ``make synth SYN_UNITS=rz_xbar``
@@ -440,30 +443,30 @@ of the run's OpenROAD process.
      - 0
      - 0
      - 0.4
-     - 4
+     - 1
      - ``g_bank[1].u_xpoint/u_normal/nonempty_q`` to ``rsp_q``
    * - ``rz_xbar_req_bank``
      - ``make synth SYN_UNITS=rz_xbar``
-     - 160,720
-     - 24,012
-     - -1,290.1
-     - -9.6
-     - -24.0
-     - 6
+     - 162,724
+     - 24,327
+     - -1,322.5
+     - -8.4
+     - -23.0
+     - 4
      - 1.3
-     - 32
-     - ``g_cu[3].u_xpoint/u_normal/nonempty_q`` to ``offer_q``
+     - 14
+     - ``g_cu[2].u_xpoint/u_normal/nonempty_q`` to ``offer_q``
    * - ``rz_l1``
      - ``make synth SYN_UNITS=rz_l1``
-     - 238,807
-     - 32,161
-     - -333.4
-     - +1.1
-     - 0
-     - 0
+     - 237,739
+     - 32,101
+     - -352.3
+     - -10.9
+     - -46.5
+     - 10
      - 1.7
-     - 14
-     - ``u_wcb/pick_closed_q`` to ``u_wcb/state_q``
+     - 4
+     - ``u_miss/state_q`` to ``u_miss/bank_wait_q``
    * - ``rz_l2_bank``
      - ``make synth SYN_UNITS=rz_l2_bank``
      - 360,027 (sized)
@@ -495,15 +498,15 @@ Yosys maps the units to these cells, each part counted once per instance:
      - 47,972
    * - ``rz_l1``
      - 913
-     - ``rz_l1_issue`` 52,763, ``rz_l1_miss`` 50,589, ``rz_l1_wcb`` 45,192,
+     - ``rz_l1_issue`` 53,062, ``rz_l1_miss`` 49,999, ``rz_l1_wcb`` 45,183,
        ``rz_l1_array`` 39,480, ``rz_l1_front`` 19,658, ``rz_l1_respond``
        5,469, ``rz_l1_fill`` 1,834, ``rz_l1_sequencer`` 1,272,
        ``rz_l1_drain`` 121
-     - 217,291
+     - 216,991
    * - ``rz_xbar``
-     - 112
-     - ``rz_xbar_req_bank`` 8 x 139,415, ``rz_xbar_rsp_cu`` 16 x 17,593
-     - 1,396,920
+     - 88
+     - ``rz_xbar_req_bank`` 8 x 140,996, ``rz_xbar_rsp_cu`` 16 x 17,593
+     - 1,409,544
    * - ``rz_l2_bank``
      - 6,813
      - ``rz_scope_detector`` 84,046, ``rz_l2_mshr`` 47,952, ``rz_l2_tags``
@@ -519,30 +522,82 @@ memory port's worst path after ``repair_design`` runs from the read path's
 hazard check (``u_rd.check_q``) into the parked-read mask, and
 ``repair_timing`` closes it. The control block's is the APB write of an
 event counter, from the registered address decode through the counter's add.
+Its figures on its own reset are the same as before, and its ``rst_ni``
+reaches the clear pins with +687.3 ps through 5 cells.
 
-The crossbar's glue is now only wires and tie cells (the 112 Yosys cells are
-the 88 tie cells of the part indices and the 24 black boxes), so its run
+The crossbar's glue is now only wires and tie cells (the 88 Yosys cells are
+the 64 tie cells of the rows' indices and the 24 black boxes), so its run
 finds no timed path at all, and its instances are the port buffers. The row
 meets its budget by 248.5 ps without ``repair_timing``. With the crosspoint
-FIFO (``rz_xbar_fifo``) a push only sets a valid bit, and the column's push
-ports meet their budget with +941.4 ps (``push_valid_i``) and more. The column
-misses by 9.6 ps after ``repair_timing``, on 6 endpoints, on a path between
-its own flops: from a normal FIFO's registered head valid through the
-round-robin pick of 16 CUs and the 619-bit flit select into the offer
-register. Before the FIFO change the same flow gave -58.0 ps on the push path
-and -13.0 ps on this one.
+FIFO (``rz_xbar_fifo``) a push only sets a valid bit, and with a select bit
+per CU in place of the bank compare the column's push ports meet their
+budget by 1,195.3 ps (``push_lane_i``), 1,195.6 ps (``push_select_i``) and
+1,196.2 ps (``push_valid_i``), each through 6 cells. The column misses by
+8.4 ps after ``repair_timing``, on 4 endpoints and -23.0 ps in total, on a
+path between its own flops: from a normal FIFO's registered head valid
+through the round-robin pick of 16 CUs and the 619-bit flit select into the
+offer register. The push decode is not on that path. The same flow gave
+-9.6 ps on 6 endpoints there with the bank field and its compare, and before
+the FIFO change -58.0 ps on the push path and -13.0 ps on this one.
 
-The L1 meets 400 MHz on its current RTL, with every port group inside its
-budget. Its worst path after ``repair_timing`` ends at +1.1 ps, from the
-WCB's registered pick close to an entry's state. The tightest port groups
-are ``cu_req_i`` at +115.1 ps and ``cu_req_valid_i`` at +187.2 ps, both from
-the CU request through the request buffer's head select to the tag read (20
-cells), and ``rst_ni`` at +144.9 ps. Yosys maps the whole L1 in 3.0 minutes,
-and its largest run takes 0.3 GB. The write-combining buffer alone takes 48
-seconds and 0.2 GB, where it took 18 to 37 minutes and over 4 GB before. Its
-line data was written per byte at a computed entry, which Yosys took for a
-memory with a write port per byte, and every entry is now written from its
-own decoded strobes.
+With the fence groups in its issue stage the L1 misses 400 MHz by 10.9 ps
+after ``repair_timing``, on 10 endpoints and -46.5 ps in total, and every
+port group is inside its budget. No failing path runs through the
+fence-group logic. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Slack (ps)
+     - Path
+   * - ``u_miss/bank_wait_q`` (9 bits)
+     - -10.9 to -2.2
+     - From an entry's state (``u_miss/state_q``) through the miss table's
+       pick and the sequencer's take back into the picked entry's bank-wait
+       bits, 37 cells on the worst one. The issue stage is not on it.
+   * - ``u_wcb/state_q`` (1 bit)
+     - -3.3
+     - From a bank queue's head valid (``u_issue/g_queue[1].normal_head_valid_q``)
+       through the send checks, the bank arbiter (``u_issue/u_bank_arb``),
+       the buffer tree of the winner and the select of the winner's WCB
+       index into the WCB's send update. The WCB send takes the winner, not
+       the fence group.
+
+The fence group's AND-OR of grants and rows feeds the pick register's bank
+mask, the normal credit counters and the pops of the bank queues. The
+tightest path through it is a bank queue's pop at +27.7 ps, from
+``u_issue/g_queue[1].normal_head_valid_q`` through the arbiter and the AND-OR
+into ``u_issue/g_queue[4].u_normal/storage_q``. The bank mask
+(``u_issue/pick_bank_q``) meets by 639.0 ps and the credit counters
+(``u_issue/normal_count_q``) by 766.8 ps. The AND-OR's cells have no names
+after Yosys, so we found them by their connections. They take a grant of the
+arbiter together with a queue's head valid and the miss table's entries,
+and they reach the bank mask, a credit counter and a queue pop alike. These
+paths were read with ``report_checks`` from a second run of
+``syn/timing.tcl`` on the same netlists, which gave the same worst slack and
+failing endpoints.
+
+The L1's earlier +1.1 ps is not reproduced on the RTL just before the fence
+groups either. ``syn/synth.sh rz_l1``, with the settings of
+``make synth SYN_UNITS=rz_l1``, gives -18.2 ps there, -107.7 ps in total on
+20 endpoints, from the fill buffer's head (``u_fill/head_q``) into a tag
+RAM's read register, and into stage 1's data (``u_front/s1_data_q``). That RTL
+already has the WCB's change to the age limit, and Yosys maps its miss table
+to 49,999 cells, not the 50,589 of the earlier run. The L1 thus sits within
+about 20 ps of the clock, and ``repair_timing`` leaves different paths from
+one netlist to the next. The fence groups add 299 cells to
+``rz_l1_issue`` in Yosys.
+
+The tightest port groups are ``cu_req_i`` at +27.6 ps (22 cells) and
+``cu_req_valid_i`` at +220.9 ps, both from the CU request to the tag read,
+and ``rst_ni`` at +71.8 ps (12 cells). ``xreq_banks_o`` meets its 25% by
+281.2 ps through 3 cells, so it is a flop side as classed. Yosys maps the
+whole L1 in 46 seconds, and its largest run takes 0.3 GB. The
+write-combining buffer alone takes 10 seconds and 0.2 GB, where it took 18
+to 37 minutes and over 4 GB before. Its line data was written per byte at a
+computed entry, which Yosys took for a memory with a write port per byte,
+and every entry is now written from its own decoded strobes.
 
 The first run with the buffer mapped missed by 2,013.8 ps after
 ``repair_design``, with 27,906 failing endpoints. The worst path ran from the
@@ -674,10 +729,12 @@ of every flop port of the runs above.
      - Worst path
      - Fix
    * - ``rz_xbar_req_bank``
-     - ``push_valid_i``, ``push_bank_i``, ``push_lane_i``
+     - ``push_valid_i``, ``push_bank_i`` (now ``push_select_i``),
+       ``push_lane_i``
      - logic facing flop
      - -58.0, +75.6 and +29.1 before the crosspoint FIFO, +941.4, +1,092.2
-       and +1,084.2 with it
+       and +1,084.2 with it, +1,196.2, +1,195.6 and +1,195.3 with the
+       select bits
      - before the crosspoint FIFO, ``push_valid_i[11]`` to
        ``g_cu[11].u_xpoint/g_reserved_payload.u_reserved/storage_q[1]``,
        26 cells
@@ -699,7 +756,14 @@ meet their budgets. The tightest are the control block's ``apb_req_i`` at
 ``xrsp_valid_o`` at +93.2 ps after ``repair_design``. The bank's ``rst_ni``
 reaches only the registered copies of the reset now, at +899.4 ps. The
 crossbar row's and column's port groups all meet their budgets, the
-column's tightest being ``req_o`` at +146.6 ps.
+column's tightest being ``req_o`` at +142.0 ps. The column's
+``push_flit_i`` (flop facing flop) meets by 557.7 ps through 8 cells, more
+than a flop side shows. Its worst path runs from CU 1's ``kind[2]`` through
+the AND3 that packs the reserved slot's ``done`` bit (the compare with
+``RZ_XREQ_DRAIN_DONE``) to that slot's hold mux, so a few flit bits do pass
+a gate before their flop. The port keeps its class. Classed as logic, it
+would leave the L1's ``xreq_o`` 25% of the cycle, which the L1 would still
+meet with about 219 ps to spare (718.6 ps at its 45% now).
 
 Earlier timing fixes
 --------------------
@@ -730,8 +794,11 @@ The bank misses by 1.9 ns inside its own logic after ``repair_design``,
 and its ``repair_timing`` has not finished. The paths left are the line state write of D's decision into the 64 sets of the
 tags, which can move to M behind a bypass of the lookup and the walk
 engine's read, the detector's own logic from ``d_perform_i``, and the
-decision itself. The crossbar's bank column misses by 9.6 ps from a FIFO's head
-valid through the arbiters to the offer register.
+decision itself. The crossbar's bank column misses by 8.4 ps from a FIFO's
+head valid through the arbiters to the offer register. The L1 misses by
+10.9 ps, from a miss entry's state through the miss table's pick and the
+sequencer into its bank-wait bits, and from a bank queue's head valid
+through the bank arbiter's winner into a WCB entry's state.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.

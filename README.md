@@ -194,23 +194,29 @@ details below.
 
 | Unit | Cells | Worst setup slack | Total negative slack | Worst path | How far it ran |
 |---|---|---|---|---|---|
-| `rz_ctrl` | 5,086 | +102.9 ps | 0 | APB address decode to an event counter | `make synth`, finished |
+| `rz_ctrl` | 5,086 | +102.9 ps | 0 | APB address decode to an event counter | `make synth SYN_UNITS=rz_ctrl`, finished |
 | `rz_mem_port` | 54,645 | +17.1 ps | 0 | read hazard check to the parked-read mask | `make synth`, finished |
-| `rz_l1` | 238,807 | +1.1 ps | 0 | WCB's registered pick close to an entry's state | `make synth SYN_UNITS=rz_l1`, finished |
+| `rz_l1` | 237,739 | -10.9 ps | -46.5 ps (10 endpoints) | a miss entry's state through the miss-table pick and the sequencer to the entry's bank-wait bits | `make synth SYN_UNITS=rz_l1`, finished |
 | `rz_xbar`, CU row (`rz_xbar_rsp_cu`) | 23,563 | +248.5 ps | 0 | a FIFO's head valid to the response register | `make synth SYN_UNITS=rz_xbar`, finished |
-| `rz_xbar`, bank column (`rz_xbar_req_bank`) | 160,720 | -9.6 ps | -24.0 ps (6 endpoints) | a FIFO's head valid through the 16-CU pick to the offer register | `make synth SYN_UNITS=rz_xbar`, finished |
-| `rz_xbar`, glue | 28,905 | no timed path | 0 | only wires between the parts | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_xbar`, bank column (`rz_xbar_req_bank`) | 162,724 | -8.4 ps | -23.0 ps (4 endpoints) | a FIFO's head valid through the 16-CU pick to the offer register | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_xbar`, glue | 28,961 | no timed path | 0 | only wires between the parts | `make synth SYN_UNITS=rz_xbar`, finished |
 | `rz_l2_bank` | 360,027 | -1,902.4 ps | -10.8 us | row stage's way written in M, through D's row bypass and tag compare, to the tags' line state | `make synth SYN_UNITS=rz_l2_bank`, after `repair_design` |
 
-The units are timed with registered boundaries, and every port group of
-every unit meets its budget, so what is left are paths inside the units.
-The L1 meets 400 MHz after its picks, lowest-entry searches and late writes
-were retimed (`doc/synthesis.rst`). The crossbar is timed by its parts
-because it does not fit one OpenROAD run here (`doc/synthesis.rst`,
-Crossbar by parts), and its glue is only wires now that each column and row
-decodes its own senders. The bank misses inside its own logic, and its
-`repair_timing` was stopped before it finished. Yosys maps the L1's parts to
-52,763 cells for `rz_l1_issue`, 50,589 for `rz_l1_miss`, 45,192 for
+The rows of `rz_ctrl`, `rz_l1` and the crossbar were measured on the RTL
+with the L1's and the crossbar's bank masks and the control block's own
+reset, one unit at a time with the make targets given. The rows of the
+memory port and the bank are kept from earlier runs. The units are timed
+with registered boundaries, and every port group of every unit meets its
+budget, so what is left are paths inside the units. The L1 misses by 10.9
+ps, on paths that do not pass through the issue stage's new fence groups.
+Its RTL just before the fence groups misses by 18.2 ps in the same flow
+(`syn/synth.sh rz_l1` with the settings of `make synth SYN_UNITS=rz_l1`, see
+`doc/synthesis.rst`). The crossbar is timed by its parts because it does not
+fit one OpenROAD run here (`doc/synthesis.rst`, Crossbar by parts), and its
+glue is only wires now that each column gets its own bits of the bank masks
+and each row decodes its own senders. The bank misses inside its own logic,
+and its `repair_timing` was stopped before it finished. Yosys maps the L1's
+parts to 53,062 cells for `rz_l1_issue`, 49,999 for `rz_l1_miss`, 45,183 for
 `rz_l1_wcb`, 39,480 for `rz_l1_array`, 19,658 for `rz_l1_front` and under
 6,000 for each of the others, and the bank's to 84,046 for the detector
 slice, 47,952 for `rz_l2_mshr`, 45,929 for `rz_l2_tags`, 39,669 for
@@ -262,18 +268,26 @@ has not been shown on this netlist.
   build stage dearer (7,038 s of CPU against 4,800 s), so a 2-core machine
   would still need close to two hours. Its run on a free machine has not
   been measured.
-- Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port`, `rz_l1` (by 1.1 ps)
-  and the crossbar's CU row and glue, with placement wires and port
-  budgets, after two rounds of RTL fixes at the L1, the bank and the
-  crossbar. The crossbar's bank column misses by 9.6 ps on 6 endpoints
-  (from a FIFO's head valid through the 16-CU pick to the offer register),
-  and `rz_l2_bank` by 1,902 ps after `repair_design` inside the bank (the
-  way written in M through D's row bypass, the tag compare and the decision
-  to the tags' line state), with every port group of both inside its
-  budget. The bank's `repair_timing` was stopped before it finished. These
-  are the best figures of the two rounds (the column was -79.0 ps and the
-  bank -2,306 ps before them), and `doc/synthesis.rst` gives the paths left.
-  Hold is not checked by `make synth`.
+- Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port` and the crossbar's
+  CU row and glue, with placement wires and port budgets, after two rounds
+  of RTL fixes at the L1, the bank and the crossbar. `rz_l1` misses by
+  10.9 ps on 10 endpoints with the fence groups
+  (`make synth SYN_UNITS=rz_l1`), none of them on a path through the
+  fence-group logic.
+  Nine are bank-wait bits of the miss table, reached from an entry's state
+  through the miss-table pick and the sequencer, and one is a WCB entry's
+  state, reached from a bank queue's head valid through the bank arbiter's
+  winner. Its earlier +1.1 ps is not reproduced on the RTL just before the
+  fence groups either, which misses by 18.2 ps in the same flow. The
+  crossbar's bank column misses by 8.4 ps on 4 endpoints (from a FIFO's
+  head valid through the 16-CU pick to the offer register), and
+  `rz_l2_bank` by 1,902 ps after `repair_design` inside the bank (the way
+  written in M through D's row bypass, the tag compare and the decision to
+  the tags' line state), with every port group of the three inside its
+  budget. The bank's `repair_timing` was stopped before it finished. The
+  column was -79.0 ps and the bank -2,306 ps before the last round of
+  fixes, and `doc/synthesis.rst` gives the paths left. Hold is not checked
+  by `make synth`.
 - Five small parts have passed `make pnr`, but with port delays taken from
   the clock port, and no unit or large part has. The netlist checks passed
   on a netlist of the RTL before the L1 and the bank were retimed, and the
