@@ -90,10 +90,8 @@ control block, all on one clock.
 ## Measured results
 
 Each figure names the make target and test that printed it. The simulation
-figures come from one run of `bash .ci/run` on a clean clone of this tree's
-RTL and tests, whose only failure was the coverage report on the crossbar's
-two network files, which hold only wires now and have been excluded since
-(`make coverage-report` then passed on the same runs).
+figures come from one passing run of `bash .ci/run` on a clean clone of this
+tree's RTL and tests.
 The two model figures come from runs of `make model`, which is not part of
 CI, and the reference model's search figure from a run of
 `make model-mixed-sweep`, which is not part of CI either.
@@ -101,38 +99,38 @@ CI, and the reference model's search figure from a run of
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 miss that hits in the L2, no other traffic, 2x1 and 4x2 | at most 20 cycles | 16 cycles (13 before the registered unit boundaries) | `make test-top`, test `latency` |
-| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.4% (7.95 per cycle) | `make test-top`, test `l2_hit_random` |
-| same with 30% stores | at least 85% | 94.8% (7.59 per cycle) | `make test-top`, test `l2_hit_random` |
-| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 91.1%, and 87.1% with 30% stores | `make test-top`, test `dr11_throughput` |
+| L2 hits from all 16 CUs, each line drawn uniformly at random from a warmed footprint that fits in the L2, read only, 16x8 | at least 85% of 8 lines per cycle | 99.4% (7.96 per cycle) | `make test-top`, test `l2_hit_random` |
+| same with 30% stores | at least 85% | 94.9% (7.59 per cycle) | `make test-top`, test `l2_hit_random` |
+| L2 read hits, each CU streaming its own lines, 16x8 | at least 85% | 87.1%, and 86.5% with 30% stores | `make test-top`, test `dr11_throughput` |
 | Promoted acquire, 16 dirty lines in the releaser's WCB, all in the flag's bank, 16x8 | at most 112 cycles (48 plus 4 per dirty line) | 106 cycles | `make test-top`, test `promo_latency` |
 | same, spread over all eight banks, 16x8 | at most 112 cycles | 61 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 0, 1 and 8 dirty lines, worst layout, 16x8 | at most 48, 52 and 80 cycles | 31, 46 and 74 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire fence after a relaxed atomic read of the flag, 0, 1, 8 and 16 dirty lines, worst layout, 16x8 | at most 48, 52, 80 and 112 cycles | 32, 47, 75 and 107 cycles | `make test-top`, test `promo_latency` |
 | Promoted acquire with 4 dirty lines in the flag's bank while 15 CUs stream load misses into it, 16x8 | bounded (the watchdog) | 41 to 52 cycles over seven rounds, four of which had all 64 MSHRs busy while the acquire waited, 53 to 64 reads outstanding | `make test-top`, test `promo_drain_mshr_full` |
-| Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | 24 of 24 rounds met the case, 16 with the load still refused at the drain; at most 309 cycles for a given-up line and 356 when the line was snapshotted, with memory reads held by the test until the drain command, and 47 cycles for the other line | `make test-top`, test `promo_drain_normal_lane` |
+| Promoted acquire whose drain snapshots a line given up on the normal lane behind the releaser's own refused load, MSHRs full, 16x8 | bounded (the watchdog) | 24 of 24 rounds met the case, 16 with the load still refused at the drain; at most 341 cycles for a given-up line and 328 when the line was snapshotted, with memory reads held by the test until the drain command, and 47 cycles for the other line | `make test-top`, test `promo_drain_normal_lane` |
 | Acquire atomic that needs no promotion, against a relaxed atomic to the same bank, every bank, 16x8 | no more than the atomic | 17 against 17 cycles | `make test-top`, test `promo_acquire_latency` |
 | Eight acquires at once from one CU, against eight relaxed atomics, 16x8 | reported only | 36 against 24 cycles | `make test-top`, test `promo_acquire_latency` |
-| Read misses from all 16 CUs over 16 MiB, 200 cycles of memory latency, 16x8: AXI R channel busy, per port | full (one beat per cycle) | 93.3% to 95.3%, 1.88 lines per cycle in all | `make test-top`, test `miss_stream_reads` |
-| same, per bank: MSHRs in flight, MSHR lifetime, lines per cycle | reported only | 53.8 to 59.5, 239 to 244 cycles (232 to 236 of them in memory), 0.226 to 0.244 | `make test-top`, test `miss_stream_reads` |
-| same with 30% stores: R channel busy, W channel busy, per port | reported only | 93.8% to 96.4%, 21.8% to 23.8% | `make test-top`, test `miss_stream_stores` |
-| same, all 16 CUs into one bank: R channel of its port, MSHRs in flight, lines per cycle | reported only | 52.5%, 60.7, 0.262 | `make test-top`, test `miss_stream_one_bank` |
+| Read misses from all 16 CUs over 16 MiB, 200 cycles of memory latency, 16x8: AXI R channel busy, per port | full (one beat per cycle) | 94.3% to 96.1%, 1.91 lines per cycle in all | `make test-top`, test `miss_stream_reads` |
+| same, per bank: MSHRs in flight, MSHR lifetime, lines per cycle | reported only | 55.8 to 58.5, 239 to 244 cycles (232 to 237 of them in memory), 0.234 to 0.242 | `make test-top`, test `miss_stream_reads` |
+| same with 30% stores: R channel busy, W channel busy, per port | reported only | 92.1% to 95.5%, 21.2% to 23.0% | `make test-top`, test `miss_stream_stores` |
+| same, all 16 CUs into one bank: R channel of its port, MSHRs in flight, lines per cycle | reported only | 52.5%, 60.5, 0.263 | `make test-top`, test `miss_stream_one_bank` |
 | Read misses from 16 CUs into one bank, 200 cycles of memory latency | 0.25 lines per cycle (two banks per 256-bit port) | 0.279, and 0.277 with 30% stores (0.181 and 0.190 before fill beats left the pipeline) | `make test-l2`, test `miss_stream` |
 | Atomics to one word from 16 CUs, one bank | one per cycle | 256 in 267 cycles | `make test-l2`, test `atomic_rate` |
-| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 233 to 257 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
+| Full-line load of a partially written line after an agent release, 2x1 and 4x2 | reported only | 254 and 257 cycles, one memory read and no memory write | `make test-top`, test `partial_line_read` |
 | Walk's wait on one way under a miss stream that reuses it | at most 1,536 cycles | 124 cycles | `make test-l2`, test `walk_starve` |
 | same, with fills of 700 to 900 cycles into every way of the set | at most 1,536 cycles | 857 cycles | `make test-l2`, test `walk_way_reuse` |
 | System requests from 8 CUs to one line under a miss stream | at most 15 walks of other CUs ahead | 8 walks (1,518 cycles) | `make test-l2`, test `sys_starve` |
-| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 3,576 and 4,338 cycles | `make test-top`, test `maint_traffic` |
+| Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 1,835 and 3,459 cycles | `make test-top`, test `maint_traffic` |
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8, one-entry normal lane | one | 1.000 | `make test-xbar`, test `throughput` |
 | Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 307,200 with one normal and two reserved request entries per pair, against 448,896 with full flits and two entries in each lane | counted from the RTL, and checked with Yosys `stat` on one bank column and one CU row (323,240 flops in all) |
-| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,872 of 2,875 lines and 1,095 of 1,098 branches in all from 321 test runs, every module at 100% but `rz_l1_miss` (99.3% of lines, 98.6% of branches) and `rz_l1_wcb` (98.2% of lines, 96.0% of branches), with the exclusion rules of `dv/cov/exclusions.txt`, each with its reason | `make coverage` |
+| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,881 of 2,884 lines and 1,095 of 1,098 branches in all from 336 test runs, every module at 100% but `rz_l1_miss` (99.3% of lines, 98.6% of branches) and `rz_l1_wcb` (98.2% of lines, 96.0% of branches), with the exclusion rules of `dv/cov/exclusions.txt`, each with its reason | `make coverage` |
 | Cover points of the test plan | every one hit | 70 of 70 hit, none known (`l2_walk_retry_pending_c` left the plan, proved unreachable by `make formal`, set `walk`) | `make coverage` |
 | Formal property sets | pass | 6 of 6: crossbar and walk engine unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
 | Promotion protocol, message model, with credits at lane depths 1 and 2 | passes | 2,383,040 states at depth 1 and 1,538,416 at depth 2, in two runs each | `make model` |
 | Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
-| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 53 minutes (3,165 s) on a machine shared with synthesis and layout runs, 578 passed, 3 failed (the coverage report on the two wiring files, excluded since); about 13,000 s of CPU (build 7,038 s, tests 2,894 s, mutants 1,763 s, elab 615 s, formal 514 s) | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 16 minutes (984 s), 594 passed, 0 failed; about 6,900 s of CPU (build 3,636 s, tests 1,622 s, mutants 1,007 s, elab 275 s, formal 228 s, lint 169 s); at most 21.2 GB in use on the machine, in the build stage | `bash .ci/run` |
 
 ## Using it
 
@@ -272,13 +270,13 @@ has not been shown on this netlist.
 
 ## Known issues
 
-- `bash .ci/run` took 3,165 s on 8 cores shared with synthesis and layout
-  runs, against the aim of 30 minutes, and used about 13,000 s of CPU. The
-  tests now also give the coverage, so coverage no longer builds and runs
-  everything a second time, but the coverage-instrumented builds made the
-  build stage dearer (7,038 s of CPU against 4,800 s), so a 2-core machine
-  would still need close to two hours. Its run on a free machine has not
-  been measured.
+- `bash .ci/run` took 984 s on 8 cores and about 6,900 s of CPU, so a
+  2-core machine would need about an hour (an estimate from the CPU time,
+  not a run). The machine had up to 21.2 GB in use in the build stage,
+  where the 16x8 Verilation runs beside lint, elab and the unit builds,
+  which leaves little room on a machine of 24 GiB. The CPU time of earlier
+  runs (about 13,000 s) was measured on a machine shared with synthesis and
+  layout, and the cause of the difference was not looked into.
 - Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port` and the crossbar's
   CU row and glue, with placement wires and port budgets, after two rounds
   of RTL fixes at the L1, the bank and the crossbar. `rz_l1` misses by
@@ -391,6 +389,14 @@ has not been shown on this netlist.
   M033) were proved with `dv/mutants/equiv.sh` rather than with eqy, which
   did not finish partitioning M003 in 20 minutes. M009's proof leaves the one
   signal the mutant changes unmatched.
+- `dr11_throughput` at 16x8 gives 87.1%, and 86.5% with stores (85.2% in
+  another run of the same RTL with the testbench before its reset
+  changes), against 91.1% and 87.1% before fences left the L1 as one flit
+  to several banks. Every CU empties its L1 with an acquire fence before
+  each phase and then all stream from the same cycle, so the figure
+  depends on where each CU's bank pick starts. The change was measured but
+  its cause was not traced, and the margin to the 85% target of the
+  random-hit case, which this test does not bound, is small.
 - The throughput figures count accepted requests at the CU ports. Requests
   held in the L1's miss entries and WCB can make them overstate the banks'
   own rate by a few percent.
