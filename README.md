@@ -395,8 +395,9 @@ has not been shown on this netlist.
   to several banks. Every CU empties its L1 with an acquire fence before
   each phase and then all stream from the same cycle, so the figure
   depends on where each CU's bank pick starts. The change was measured but
-  its cause was not traced, and the margin to the 85% target of the
-  random-hit case, which this test does not bound, is small.
+  its cause was not traced. The test prints its figures and does not fail
+  below 85%, which only `l2_hit_random` checks, so its small margin is
+  seen only in this table.
 - The throughput figures count accepted requests at the CU ports. Requests
   held in the L1's miss entries and WCB can make them overstate the banks'
   own rate by a few percent.
