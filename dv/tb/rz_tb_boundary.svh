@@ -754,6 +754,18 @@
     endcase
   endfunction
 
+  // Every register with a reset value in the header reads that value, except
+  // one register named in written, which reads written_value
+  task automatic expect_header_resets(string what, string written = "",
+                                      bit [31:0] written_value = '0, string written_what = "");
+    for (int i = 0; i < rz_tb_reg_count(); i++) begin
+      string name = rz_tb_reg_name(i);
+      if (!rz_tb_reg_has_reset(name)) continue;
+      if (name == written) reg_expect(name, written_value, written_what);
+      else reg_expect(name, rz_tb_reg_reset(name), what);
+    end
+  endtask
+
   // One round: registers set away from their reset values and irq_o high,
   // then transfer 0 ends at E1 or E2 while rst_ni falls lead_ps before E1,
   // and transfer 1 has its setup phase sampled at release edge second_start
@@ -765,7 +777,6 @@
     bit [31:0] wcb_after = 32'(rng64()) & WcbCtrlMask;
     bit [31:0] first_wdata = 32'(rng64());
     longint unsigned err_addr = (fresh_line(round) & ~64'h3F) + 4;
-    string names[$];
     longint first_edge;
     longint second_setup;
     longint second_edge;
@@ -774,8 +785,6 @@
 
     if (wcb_before == wcb_reset) wcb_before ^= 32'h1;
     if (wcb_after == wcb_reset) wcb_after ^= 32'h2;
-    for (int i = 0; i < rz_tb_reg_count(); i++)
-      if (rz_tb_reg_has_reset(rz_tb_reg_name(i))) names.push_back(rz_tb_reg_name(i));
 
     // Values to lose
     reg_write("WCB_CTRL", wcb_before);
@@ -836,13 +845,9 @@
                          edge_kind_name(second), edge_data[1], edge_slverr[1]));
 
     // Reset values from the header
-    foreach (names[i]) begin
-      if (names[i] == "WCB_CTRL" && second == EdgeWriteWcbCtrl)
-        reg_expect(names[i], wcb_after, $sformatf("round %0d, written at edge 6", round));
-      else
-        reg_expect(names[i], rz_tb_reg_reset(names[i]),
-                   $sformatf("round %0d, after the reset", round));
-    end
+    expect_header_resets($sformatf("round %0d, after the reset", round),
+                         (second == EdgeWriteWcbCtrl) ? "WCB_CTRL" : "", wcb_after,
+                         $sformatf("round %0d, written at edge 6", round));
     if (vif.irq !== 1'b0) tb_error($sformatf("round %0d: irq_o high after the reset", round));
   endtask
 
@@ -888,10 +893,7 @@
   task test_reset_short_pulse();
     int pulses_ns[4] = '{1, 3, 6, 7};
     bit [31:0] value;
-    string names[$];
 
-    for (int i = 0; i < rz_tb_reg_count(); i++)
-      if (rz_tb_reg_has_reset(rz_tb_reg_name(i))) names.push_back(rz_tb_reg_name(i));
     promo_quiet_drivers();
 
     foreach (pulses_ns[round]) begin
@@ -914,9 +916,7 @@
       vif.rst_n = 1'b1;
       env.wait_cycles(12);
 
-      foreach (names[i])
-        reg_expect(names[i], rz_tb_reg_reset(names[i]),
-                   $sformatf("round %0d, after a %0d ns pulse", round, pulses_ns[round]));
+      expect_header_resets($sformatf("round %0d, after a %0d ns pulse", round, pulses_ns[round]));
       if (vif.irq !== 1'b0) tb_error($sformatf("round %0d: irq_o high after the pulse", round));
       $display("reset_short_pulse round %0d: registers read after a %0d ns pulse", round,
                pulses_ns[round]);
