@@ -220,9 +220,10 @@ go untimed. A layout flow can source the same file. Every unit's reset
 (``rst_ni``) comes from a flop of the reset synchronizer (``rst_no``, or
 ``ctrl_rst_no`` for the control block) and reaches asynchronous flop pins,
 so it is flop on both sides and timed by the recovery checks. The control
-block's reset also clears its APB response flops. OpenSTA does not time
-through clear arcs, so no run checks how soon after the edge ``apb_rsp_o``
-settles when that reset asserts. The bank's ``bank_index_i`` is tied to a
+block's reset also clears its APB response flops. The flow leaves
+OpenSTA's preset and clear arcs off (``sta_preset_clear_arcs_enabled``), so
+the path from the control block's reset through the response flops' clear
+arcs to ``PREADY``, ``PRDATA`` and ``PSLVERR`` is not timed. The bank's ``bank_index_i`` is tied to a
 constant at the top level and is a false path, as is the index input of a
 crossbar row.
 

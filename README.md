@@ -406,7 +406,8 @@ has not been shown on this netlist.
   `clk_i` has made three rising edges with `rst_ni` low, and the APB master
   must keep `PSEL` low until then. The path from the control reset through
   the clear arcs of the response flops to the APB outputs is not timed,
-  because the installed OpenSTA leaves preset and clear arcs off.
+  because the flow leaves OpenSTA's preset and clear arcs off
+  (`sta_preset_clear_arcs_enabled`).
 - After a mid-traffic reset the testbench checks the AXI response channels
   only for ready staying low through edge 3, because nothing can be
   outstanding at edge 4.
