@@ -57,8 +57,6 @@ module rz_l1_issue
     input  logic [NumBanks-1:0]    xreq_credit_reserved_i
 );
 
-  localparam int unsigned NormalRestCountW = $clog2(NormalQueueDepth);
-  localparam int unsigned DrainRestCountW = $clog2(DrainQueueDepth);
   localparam int unsigned NormalCountW = $clog2(XbarDepth + 1);
   localparam int unsigned ReservedCountW = $clog2(ReservedDepth + 1);
 
@@ -103,8 +101,6 @@ module rz_l1_issue
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue
-    logic [NormalRestCountW-1:0] unused_normal_count;
-    logic [ DrainRestCountW-1:0] unused_drain_count;
     logic                        normal_staged;
     logic                        normal_load;
     logic                        normal_rest_push;
@@ -138,19 +134,21 @@ module rz_l1_issue
       end
     end
 
-    rz_fifo #(
+    // The staged descriptor is written behind the head before the pick is
+    // known, so the bank grant only moves the queue's pointers.
+    rz_l1_queue #(
         .data_t(issue_desc_t),
         .Depth (NormalQueueDepth - 1)
     ) u_normal (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(normal_rest_push),
+        .write_i     (normal_staged && normal_head_valid_q),
+        .write_data_i(stage_desc_q),
+        .push_i      (normal_rest_push),
         .push_ready_o(normal_ready[bank]),
-        .push_data_i (stage_desc_q),
         .pop_valid_o (normal_rest_valid),
-        .pop_ready_i (normal_load),
-        .pop_data_o  (normal_rest_head),
-        .count_o     (unused_normal_count)
+        .pop_i       (normal_load),
+        .pop_data_o  (normal_rest_head)
     );
 
     assign normal_valid[bank] = normal_head_valid_q || normal_staged;
@@ -173,19 +171,19 @@ module rz_l1_issue
       end
     end
 
-    rz_fifo #(
+    rz_l1_queue #(
         .data_t(logic [WcbIdxW-1:0]),
         .Depth (DrainQueueDepth - 1)
     ) u_drain (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(drain_rest_push),
+        .write_i     (drain_staged && drain_head_valid_q),
+        .write_data_i(stage_drain_idx_q),
+        .push_i      (drain_rest_push),
         .push_ready_o(drain_ready[bank]),
-        .push_data_i (stage_drain_idx_q),
         .pop_valid_o (drain_rest_valid),
-        .pop_ready_i (drain_load),
-        .pop_data_o  (drain_rest_head),
-        .count_o     (unused_drain_count)
+        .pop_i       (drain_load),
+        .pop_data_o  (drain_rest_head)
     );
 
     assign drain_valid[bank] = drain_head_valid_q || drain_staged;
