@@ -100,6 +100,34 @@ module rz_l1_issue
     end
   end
 
+  // Head lookups
+  // The staged descriptor is the same for every bank, so its lookups are
+  // made once, and each bank chooses between them and its own head
+  // register's lookups last. That keeps the head-valid select out of the
+  // 32-way lookups.
+  function automatic rz_order_e fence_order_of(miss_kind_e kind, rz_order_e order,
+                                               logic release_fence);
+    if (kind == MISS_FENCE) return order;
+    if (release_fence) return RZ_ORD_RELEASE;
+    return RZ_ORD_ACQUIRE;
+  endfunction
+
+  logic                stage_wcb_hazard;
+  logic                stage_miss_hazard;
+  logic                stage_fence;
+  rz_order_e           stage_fence_order;
+  logic [NumBanks-1:0] queue_head_valid;
+  logic [NumBanks-1:0] queue_wcb_hazard;
+  logic [NumBanks-1:0] queue_miss_hazard;
+  logic [NumBanks-1:0] queue_fence;
+  rz_order_e           queue_fence_order[NumBanks];
+
+  assign stage_wcb_hazard = wcb_hazard_i[stage_desc_q.wcb_idx];
+  assign stage_miss_hazard = miss_hazard_i[stage_desc_q.miss_idx];
+  assign stage_fence = miss_bank_fence_i[stage_desc_q.miss_idx];
+  assign stage_fence_order = fence_order_of(miss_entry_i[stage_desc_q.miss_idx].kind,
+      miss_entry_i[stage_desc_q.miss_idx].order, miss_entry_i[stage_desc_q.miss_idx].release_fence);
+
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_queue
     logic                        normal_staged;
     logic                        normal_load;
@@ -153,6 +181,13 @@ module rz_l1_issue
 
     assign normal_valid[bank] = normal_head_valid_q || normal_staged;
     assign normal_head[bank]  = normal_head_valid_q ? normal_head_q : stage_desc_q;
+
+    assign queue_head_valid[bank]  = normal_head_valid_q;
+    assign queue_wcb_hazard[bank]  = wcb_hazard_i[normal_head_q.wcb_idx];
+    assign queue_miss_hazard[bank] = miss_hazard_i[normal_head_q.miss_idx];
+    assign queue_fence[bank]       = miss_bank_fence_i[normal_head_q.miss_idx];
+    assign queue_fence_order[bank] = fence_order_of(miss_entry_i[normal_head_q.miss_idx].kind,
+        miss_entry_i[normal_head_q.miss_idx].order, miss_entry_i[normal_head_q.miss_idx].release_fence);
 
     assign drain_staged = stage_drain_q && (stage_drain_bank_q == BankW'(bank));
     assign drain_load = !drain_head_valid_q || drain_pop[bank];
@@ -246,17 +281,16 @@ module rz_l1_issue
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       head_write[bank] = normal_head[bank].write_valid && !write_done_q[bank];
-      head_blocked[bank] = head_write[bank] ? wcb_hazard_i[normal_head[bank].wcb_idx] :
-          miss_hazard_i[normal_head[bank].miss_idx];
-      head_fence[bank] = miss_bank_fence_i[normal_head[bank].miss_idx];
-      head_copy[bank] = normal_head[bank].req_valid && !head_write[bank] && head_fence[bank];
-      if (miss_entry_i[normal_head[bank].miss_idx].kind == MISS_FENCE) begin
-        head_fence_order[bank] = miss_entry_i[normal_head[bank].miss_idx].order;
-      end else if (miss_entry_i[normal_head[bank].miss_idx].release_fence) begin
-        head_fence_order[bank] = RZ_ORD_RELEASE;
+      if (queue_head_valid[bank]) begin
+        head_blocked[bank] = head_write[bank] ? queue_wcb_hazard[bank] : queue_miss_hazard[bank];
+        head_fence[bank] = queue_fence[bank];
+        head_fence_order[bank] = queue_fence_order[bank];
       end else begin
-        head_fence_order[bank] = RZ_ORD_ACQUIRE;
+        head_blocked[bank] = head_write[bank] ? stage_wcb_hazard : stage_miss_hazard;
+        head_fence[bank] = stage_fence;
+        head_fence_order[bank] = stage_fence_order;
       end
+      head_copy[bank] = normal_head[bank].req_valid && !head_write[bank] && head_fence[bank];
       send_done[bank] = credit_reserved[bank] && done_pending_i[bank];
       send_drain_reserved[bank] = credit_reserved[bank] && !done_pending_i[bank] &&
           drain_valid[bank];
