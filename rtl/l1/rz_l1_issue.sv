@@ -498,14 +498,38 @@ module rz_l1_issue
   assign xreq_banks_o = out_bank_q;
   assign xreq_lane_o = out_lane_q;
 
-  // Send events and pops
-  assign wcb_send_o = winner_valid && win_write;
-  assign wcb_send_idx_o = win_wcb;
-  assign wcb_send_reserved_o = win_reserved;
-  assign miss_send_o = winner_valid && send_normal[winner] && !head_write[winner] &&
-      !win_fence;
-  assign miss_send_idx_o = win_miss;
+  // WCB send
+  // A drain line sent on the normal lane becomes a normal-lane line at its
+  // send, and stage 1 and the side queueing read that in the next cycle, so
+  // this event must come with the pick. Each bank works out its write and
+  // entry before the arbiter, and the one-hot grant selects them.
+  logic [NumBanks-1:0] bank_write;
+  logic [WcbIdxW-1:0]  bank_wcb[NumBanks];
 
+  always_comb begin
+    wcb_send_o = 1'b0;
+    wcb_send_idx_o = '0;
+    wcb_send_reserved_o = 1'b0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      bank_write[bank] = !send_done[bank] &&
+          (send_drain_reserved[bank] || !normal_valid[bank] || head_write[bank]);
+      bank_wcb[bank] = (send_drain_reserved[bank] || !normal_valid[bank]) ? drain_head[bank] :
+          normal_head[bank].wcb_idx;
+      wcb_send_o = wcb_send_o || (bank_grant[bank] && bank_write[bank]);
+      wcb_send_idx_o = wcb_send_idx_o | ({WcbIdxW{bank_grant[bank]}} & bank_wcb[bank]);
+      wcb_send_reserved_o = wcb_send_reserved_o ||
+          (bank_grant[bank] && (send_done[bank] || send_drain_reserved[bank]));
+    end
+  end
+
+  // Miss send
+  // The miss table only records that the request is out, and no response
+  // can reach it before the flit leaves, so the event comes from the pick
+  // register, a cycle before the flit.
+  assign miss_send_o = pick_valid_q && !pick_done_q && !pick_write_q && !pick_fence_q;
+  assign miss_send_idx_o = pick_miss_q;
+
+  // Pops
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       normal_pop[bank] = (bank_grant[bank] && send_normal[bank] &&
@@ -548,6 +572,28 @@ module rz_l1_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       xreq_valid_o && (xreq_lane_o == RZ_LANE_RESERVED) |->
       (xreq_o.kind == RZ_XREQ_DRAIN_DONE) || ((xreq_o.kind == RZ_XREQ_WRITE) && xreq_o.drain));
+
+  wcb_send_winner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wcb_send_o == (winner_valid && win_write));
+  wcb_send_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wcb_send_o |-> (wcb_send_idx_o == win_wcb) && (wcb_send_reserved_o == win_reserved));
+
+  // Miss send a cycle after its pick, and the flit a cycle after that
+  logic miss_pick;
+
+  assign miss_pick = winner_valid && send_normal[winner] && !head_write[winner] && !win_fence;
+
+  miss_send_pick_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_pick |=> miss_send_o && (miss_send_idx_o == $past(win_miss)));
+  miss_send_only_pick_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_send_o |-> $past(miss_pick));
+  miss_send_flit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_send_o |=> xreq_valid_o && (xreq_lane_o == RZ_LANE_NORMAL) && $onehot(xreq_banks_o) &&
+      (xreq_o.kind != RZ_XREQ_WRITE) && (xreq_o.kind != RZ_XREQ_DRAIN_DONE) &&
+      (xreq_o.id == TxnIdW'($past(miss_send_idx_o))));
 
   drain_line_snapped_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
