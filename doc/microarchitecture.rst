@@ -390,7 +390,13 @@ a pick register, and the next cycle reads the flit from the WCB line or the
 miss entry into the output register. A picked WCB line is closed and the
 miss fields the flit carries do not change while it is out, so the read can
 wait a cycle. The fence step and its order can change, so they are taken at
-the pick. A returned credit sits in its register for one cycle, where it
+the pick. The miss table only records that its request is out, so it is told
+from the pick register, a cycle before the flit leaves and well before any
+response can come back. The WCB is told in the pick cycle, because a drain
+line that takes the normal lane becomes a normal-lane line at its send, and
+the next cycle's stage-1 and side lookups read that. Each bank works out its
+WCB entry before the arbiter, and the one-hot grant selects it. A returned
+credit sits in its register for one cycle, where it
 already counts, and is added to the counter at the end of that cycle. A
 normal-lane request for a line whose drain write is on the reserved lane
 waits for that write's acknowledgment, so a line is never in flight on both
@@ -429,7 +435,12 @@ cycles later at the soonest, and a line closed in this cycle is read for its
 flit two cycles later at the soonest, so nothing sees the difference. A push
 into a bank queue lands in a staging register, and in the next cycle the
 staged descriptor counts as the tail of its queue, or as its head when the
-queue is empty. The CU request buffer writes a taken request into its free
+queue is empty. Its hazard and fence lookups are made once for every bank,
+and each bank chooses between them and its head register's lookups at the
+end. While the queue behind the head is not full, the slot at its write
+pointer is free, so the staged descriptor is written there before the pick
+is known, and only the pointers and the count wait for the grant. The CU
+request buffer writes a taken request into its free
 slot before the front end knows whether stage 0 takes it, and only the count
 depends on that. When stage 1 queues nothing, the cycle goes to the miss
 table's pick or the WCB's, and the lines of both picks are looked up side by
