@@ -391,8 +391,8 @@ miss entry into the output register. A picked WCB line is closed and the
 miss fields the flit carries do not change while it is out, so the read can
 wait a cycle. The fence step and its order can change, so they are taken at
 the pick. The miss table only records that its request is out, so it is told
-from the pick register, a cycle before the flit leaves and well before any
-response can come back. The WCB is told in the pick cycle, because a drain
+from a register loaded at the pick, a cycle before the flit leaves and well
+before any response can come back. The WCB is told in the pick cycle, because a drain
 line that takes the normal lane becomes a normal-lane line at its send, and
 the next cycle's stage-1 and side lookups read that. Each bank works out its
 WCB entry before the arbiter, and the one-hot grant selects it. A returned

@@ -524,10 +524,27 @@ module rz_l1_issue
 
   // Miss send
   // The miss table only records that the request is out, and no response
-  // can reach it before the flit leaves, so the event comes from the pick
-  // register, a cycle before the flit.
-  assign miss_send_o = pick_valid_q && !pick_done_q && !pick_write_q && !pick_fence_q;
-  assign miss_send_idx_o = pick_miss_q;
+  // can reach it before the flit leaves, so the event is registered and
+  // comes a cycle before the flit. It has its own index register, because
+  // the pick's index already drives the flit's reads of the miss table.
+  logic                miss_pick;
+  logic                miss_send_q;
+  logic [MissIdxW-1:0] miss_send_idx_q;
+
+  assign miss_pick = winner_valid && send_normal[winner] && !head_write[winner] && !win_fence;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_send_q     <= 1'b0;
+      miss_send_idx_q <= '0;
+    end else begin
+      miss_send_q <= miss_pick;
+      if (miss_pick) miss_send_idx_q <= win_miss;
+    end
+  end
+
+  assign miss_send_o = miss_send_q;
+  assign miss_send_idx_o = miss_send_idx_q;
 
   // Pops
   always_comb begin
@@ -580,10 +597,6 @@ module rz_l1_issue
       wcb_send_o |-> (wcb_send_idx_o == win_wcb) && (wcb_send_reserved_o == win_reserved));
 
   // Miss send a cycle after its pick, and the flit a cycle after that
-  logic miss_pick;
-
-  assign miss_pick = winner_valid && send_normal[winner] && !head_write[winner] && !win_fence;
-
   miss_send_pick_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       miss_pick |=> miss_send_o && (miss_send_idx_o == $past(win_miss)));
