@@ -76,7 +76,6 @@ module rz_l1
 
   // Responses from the network
   logic                rsp_data_kind;
-  logic                rsp_held;
   logic                rsp_write_ack;
   logic                rsp_fence;
   logic                rsp_command;
@@ -210,6 +209,7 @@ module rz_l1
   logic                   fill_valid;
   fill_rec_t              fill_head;
   logic                   fill_push;
+  logic [SetW-1:0]        fill_push_set;
   logic                   fill_pop;
   logic [LineW-1:0]       fill_data;
 
@@ -225,10 +225,6 @@ module rz_l1
   logic [MissIdxW-1:0]    miss_send_idx;
 
   // Front end
-  // A system acquire's response stays in its miss entry until the banks
-  // have answered its fences, so it never reaches the pipeline.
-  assign rsp_held = rsp_atomic && miss_entry[rsp_miss_idx].acquire_fence;
-
   rz_l1_front #(
       .cu_req_t(cu_req_t)
   ) u_front (
@@ -238,15 +234,17 @@ module rz_l1
       .cu_req_ready_o   (cu_req_ready_o),
       .cu_req_i         (cu_req_i),
       .store_wait_o     (store_wait),
-      .rsp_data_i       (rsp_data_kind && !rsp_held),
+      .rsp_data_i       (rsp_data_kind),
       .rsp_atomic_i     (rsp_atomic),
       .rsp_miss_idx_i   (rsp_miss_idx),
+      .xrsp_miss_idx_i  (xrsp_i.id[MissIdxW-1:0]),
       .rsp_err_i        (rsp_q.err),
       .rsp_inval_i      (rsp_q.inval),
       .rsp_line_i       (rsp_q.data),
       .fill_valid_i     (fill_valid),
       .fill_head_i      (fill_head),
       .fill_push_o      (fill_push),
+      .fill_push_set_o  (fill_push_set),
       .fill_pop_o       (fill_pop),
       .miss_entry_i     (miss_entry),
       .miss_err_i       (miss_err),
@@ -524,6 +522,7 @@ module rz_l1
 
   assign fill_push_rec.atomic = rsp_atomic;
   assign fill_push_rec.miss_idx = rsp_miss_idx;
+  assign fill_push_rec.set = fill_push_set;
   assign fill_push_rec.err = rsp_q.err;
   assign fill_push_rec.inval = rsp_q.inval;
 

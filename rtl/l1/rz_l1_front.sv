@@ -18,10 +18,12 @@ module rz_l1_front
     input  cu_req_t                cu_req_i,
     output logic                   store_wait_o,
 
-    // Registered read and atomic responses
+    // Registered read and atomic responses, and the miss index of the
+    // response arriving now
     input  logic                   rsp_data_i,
     input  logic                   rsp_atomic_i,
     input  logic [MissIdxW-1:0]    rsp_miss_idx_i,
+    input  logic [MissIdxW-1:0]    xrsp_miss_idx_i,
     input  logic                   rsp_err_i,
     input  logic                   rsp_inval_i,
     input  logic [LineW-1:0]       rsp_line_i,
@@ -30,6 +32,7 @@ module rz_l1_front
     input  logic                   fill_valid_i,
     input  fill_rec_t              fill_head_i,
     output logic                   fill_push_o,
+    output logic [SetW-1:0]        fill_push_set_o,
     output logic                   fill_pop_o,
 
     // Miss table and WCB
@@ -132,6 +135,8 @@ module rz_l1_front
   logic      engine_replay;
   logic      engine_finish;
   logic      front_free;
+  logic      rsp_held;
+  logic      rsp_item;
   logic      item_waiting;
   logic      bypass_item;
   logic      select_replay;
@@ -140,6 +145,7 @@ module rz_l1_front
   logic      cu_slot;
   fill_rec_t item;
   line_t     item_line;
+  logic [SetW-1:0] rsp_set;
   logic      item_install;
 
   assign s1_is_store = s1_valid_q && (s1_q.op == OP_STORE);
@@ -147,7 +153,8 @@ module rz_l1_front
   assign engine_replay = current_valid_q && replay_found_i;
   assign engine_finish = current_valid_q && !replay_found_i;
   assign front_free = !s1_is_store && !engine_replay;
-  assign item_waiting = fill_valid_i || rsp_data_i;
+  assign rsp_item = rsp_data_i && !rsp_held;
+  assign item_waiting = fill_valid_i || rsp_item;
   assign select_replay = !s1_is_store && engine_replay;
   assign select_item = front_free && item_waiting;
   assign select_done = front_free && !item_waiting && done_valid_i;
@@ -160,15 +167,31 @@ module rz_l1_front
     end else begin
       item.atomic = rsp_atomic_i;
       item.miss_idx = rsp_miss_idx_i;
+      item.set = rsp_set;
       item.err = rsp_err_i;
       item.inval = rsp_inval_i;
     end
   end
 
-  // Both candidates look their line up before the select, so the select
-  // comes last on the way to the tag read address
-  line_t head_line;
-  line_t rsp_line;
+  // The fill buffer head brings its set from the push, so only the
+  // response looks its set up, and the select comes last on the way to the
+  // tag read address. The whole line is needed in stage 1 only.
+  // The response's set and hold flag are looked up through a copy of its
+  // miss index of our own, because the shared response register fans out to
+  // most of the L1 and its buffer tree is long.
+  logic [MissIdxW-1:0] rsp_lookup_idx_q;
+  line_t               head_line;
+  line_t               rsp_line;
+
+  always_ff @(posedge clk_i) begin
+    rsp_lookup_idx_q <= xrsp_miss_idx_i;
+  end
+
+  assign rsp_set = miss_entry_i[rsp_lookup_idx_q].addr[OffsetW+:SetW];
+
+  // A system acquire's response stays in its miss entry until the banks
+  // have answered its fences, so it never reaches the pipeline.
+  assign rsp_held = rsp_atomic_i && miss_entry_i[rsp_lookup_idx_q].acquire_fence;
 
   assign head_line = miss_entry_i[fill_head_i.miss_idx].addr[AddrW-1:OffsetW];
   assign rsp_line = miss_entry_i[rsp_miss_idx_i].addr[AddrW-1:OffsetW];
@@ -200,11 +223,12 @@ module rz_l1_front
   // A fill's victim is chosen and its tag written in stage 1, so the CU
   // request never reaches either.
   assign tag_read_o = (cu_fire && (cu_head.op != RZ_OP_FENCE)) || (select_item && item.atomic);
-  assign tag_read_set_o = item_waiting ? item_line[SetW-1:0] : cu_head.addr[OffsetW+:SetW];
-  assign fill_set_o = item_line[SetW-1:0];
+  assign tag_read_set_o = item_waiting ? item.set : cu_head.addr[OffsetW+:SetW];
+  assign fill_set_o = item.set;
 
   // Fill buffer and miss table events
-  assign fill_push_o = rsp_data_i && !bypass_item;
+  assign fill_push_o = rsp_item && !bypass_item;
+  assign fill_push_set_o = rsp_set;
   assign fill_pop_o = select_item && fill_valid_i;
   assign replay_take_o = select_replay;
   assign replay_idx_o = current_idx_q;
@@ -283,7 +307,7 @@ module rz_l1_front
       if (item_install) begin
         current_valid_q <= 1'b1;
         current_idx_q   <= item.miss_idx;
-        current_set_q   <= item_line[SetW-1:0];
+        current_set_q   <= item.set;
         current_err_q   <= item.err;
       end else if (engine_finish) begin
         current_valid_q <= 1'b0;
@@ -332,6 +356,10 @@ module rz_l1_front
   tag_set_item_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       select_item && item.atomic |-> tag_read_set_o == item_line[SetW-1:0]);
+  item_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_item |-> item.set == item_line[SetW-1:0]);
+  rsp_lookup_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_lookup_idx_q == rsp_miss_idx_i);
   ready_low_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !cu_req_ready_o);
 `endif

@@ -136,10 +136,12 @@ package rz_l1_pkg;
     logic [MissIdxW-1:0] miss_idx;
   } issue_desc_t;
 
-  // Fill buffer record of a read or atomic response
+  // Fill buffer record of a read or atomic response. The set of the miss
+  // entry's line is looked up once, at the push.
   typedef struct packed {
     logic                atomic;
     logic [MissIdxW-1:0] miss_idx;
+    logic [SetW-1:0]     set;
     logic                err;
     logic                inval;
   } fill_rec_t;
