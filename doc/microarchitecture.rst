@@ -376,6 +376,13 @@ array, the miss table and the WCB each keep a copy of it in a register of
 their own. A replay in the cycle after the install takes the victim
 straight from stage 1. The fill buffer keeps its head record in a register.
 
+The tag read address is the longest path into the arrays, so we keep it
+short. Each fill buffer record carries the set of its miss entry's line,
+looked up when the response is pushed, and the entry's address cannot change
+before the record leaves. A response that goes straight to stage 0 looks up
+its set and whether it is held through a copy of its miss index in the
+front end, because the shared response register drives most of the L1.
+
 A fill writes its victim way whether or not it may install, and the loads
 waiting on it re-read that way back to back before anything else enters. So a
 no-install entry still answers its own loads, and a later store can never
