@@ -191,11 +191,12 @@ module rz_l1
   miss_entry_t            alloc_entry;
   logic                   alloc_out;
   logic                   alloc_no_install;
+  logic                   alloc_slot;
   logic                   join_waiter;
   logic                   pick_take;
   logic                   pick_done;
-  logic                   miss_hazard_set;
-  logic [MissIdxW-1:0]    miss_hazard_idx;
+  logic                   miss_alloc_hazard;
+  logic                   miss_pick_hazard;
   logic                   wcb_close;
   logic [WcbIdxW-1:0]     wcb_close_idx;
   logic                   wcb_close_reserved;
@@ -360,11 +361,12 @@ module rz_l1
       .alloc_entry_o          (alloc_entry),
       .alloc_out_o            (alloc_out),
       .alloc_no_install_o     (alloc_no_install),
+      .alloc_slot_o           (alloc_slot),
       .join_o                 (join_waiter),
       .pick_take_o            (pick_take),
       .pick_done_o            (pick_done),
-      .miss_hazard_set_o      (miss_hazard_set),
-      .miss_hazard_idx_o      (miss_hazard_idx),
+      .miss_alloc_hazard_o    (miss_alloc_hazard),
+      .miss_pick_hazard_o     (miss_pick_hazard),
       .wcb_s1_open_hit_i      (wcb_s1_open_hit),
       .wcb_s1_open_idx_i      (wcb_s1_open_idx),
       .wcb_s1_reserved_hit_i  (wcb_s1_reserved_hit),
@@ -467,6 +469,7 @@ module rz_l1
       .alloc_entry_i     (alloc_entry),
       .alloc_out_i       (alloc_out),
       .alloc_no_install_i(alloc_no_install),
+      .alloc_slot_i      (alloc_slot),
       .slot_free_o       (miss_slot_free),
       .waiter_free_o     (waiter_free),
       .join_i            (join_waiter),
@@ -483,9 +486,10 @@ module rz_l1
       .pick_line_o       (miss_pick_line),
       .pick_take_i       (pick_take),
       .pick_done_i       (pick_done),
-      .hazard_set_i      (miss_hazard_set),
-      .hazard_set_idx_i  (miss_hazard_idx),
-      .hazard_wcb_idx_i  (hazard_idx),
+      .alloc_hazard_i    (miss_alloc_hazard),
+      .alloc_hazard_wcb_i(wcb_s1_reserved_idx),
+      .pick_hazard_i     (miss_pick_hazard),
+      .pick_hazard_wcb_i (wcb_side_reserved_idx),
       .hazard_clear_i    (rsp_write_ack),
       .hazard_clear_wcb_i(rsp_wcb_idx),
       .sent_i            (miss_send),

@@ -32,6 +32,7 @@ module rz_l1_miss
     input  miss_entry_t           alloc_entry_i,
     input  logic                  alloc_out_i,
     input  logic                  alloc_no_install_i,
+    input  logic                  alloc_slot_i,
     output logic                  slot_free_o,
 
     // Waiters
@@ -53,10 +54,11 @@ module rz_l1_miss
     input  logic                  pick_take_i,
     input  logic                  pick_done_i,
 
-    // Reserved-lane hazards
-    input  logic                  hazard_set_i,
-    input  logic [MissIdxW-1:0]   hazard_set_idx_i,
-    input  logic [WcbIdxW-1:0]    hazard_wcb_idx_i,
+    // Reserved-lane hazards of a new entry and of the pick
+    input  logic                  alloc_hazard_i,
+    input  logic [WcbIdxW-1:0]    alloc_hazard_wcb_i,
+    input  logic                  pick_hazard_i,
+    input  logic [WcbIdxW-1:0]    pick_hazard_wcb_i,
     input  logic                  hazard_clear_i,
     input  logic [WcbIdxW-1:0]    hazard_clear_wcb_i,
 
@@ -265,7 +267,7 @@ module rz_l1_miss
   logic slot_take;
   logic slot_give;
 
-  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) || (pick_take_i && pick.slot);
+  assign slot_take = (alloc_i && alloc_slot_i) || (pick_take_i && pick.slot);
   assign slot_give = retire_i && slot_held_q[retire_idx_i];
 
   // Entries
@@ -309,12 +311,15 @@ module rz_l1_miss
       if (pick_take_i) begin
         state_q[pick_idx_o] <= pick_done_i ? MISS_DONE : MISS_OUT;
         slot_held_q[pick_idx_o] <= entry_q[pick_idx_o].needs_slot;
-        bank_wait_q[pick_idx_o] <= bank_fence_vec[pick_idx_o] ? '1 : '0;
       end
 
-      if (hazard_set_i) begin
-        hazard_q[hazard_set_idx_i] <= 1'b1;
-        hazard_wcb_q[hazard_set_idx_i] <= hazard_wcb_idx_i;
+      // A waiting entry's bank-wait bits and hazard are never read, so the
+      // pick's are written in every cycle and not only when it is taken,
+      // which stage 1 decides late.
+      if (pick.valid) begin
+        bank_wait_q[pick_idx_o] <= bank_fence_vec[pick_idx_o] ? '1 : '0;
+        hazard_q[pick_idx_o] <= pick_hazard_i;
+        hazard_wcb_q[pick_idx_o] <= pick_hazard_wcb_i;
       end
 
       if (sent_i) sent_q[sent_idx_i] <= 1'b1;
@@ -352,24 +357,26 @@ module rz_l1_miss
 
       if (fill_done_i) state_q[fill_done_idx_i] <= MISS_FREE;
 
-      // The fields are written into the first free entry in every cycle,
-      // so the allocation, which is decided late in stage 1, does not have
-      // to enable some 4,000 flops. A free entry's fields are never read.
+      // The fields and flags are written into the first free entry in every
+      // cycle, so the allocation, which is decided late in stage 1, only
+      // enables the state. A free entry's fields and flags are never read,
+      // and each value given here is the one the allocation would write.
       for (int unsigned i = 0; i < MissEntries; i++) begin
-        if (free_vec[i] && (alloc_idx_o == MissIdxW'(i))) entry_q[i] <= alloc_entry_i;
+        if (free_vec[i] && (alloc_idx_o == MissIdxW'(i))) begin
+          entry_q[i]      <= alloc_entry_i;
+          no_install_q[i] <= alloc_no_install_i;
+          covered_q[i]    <= 1'b0;
+          slot_held_q[i]  <= alloc_slot_i;
+          sent_q[i]       <= 1'b0;
+          err_q[i]        <= 1'b0;
+          answered_q[i]   <= 1'b0;
+          hazard_q[i]     <= alloc_hazard_i;
+          hazard_wcb_q[i] <= alloc_hazard_wcb_i;
+          bank_wait_q[i]  <= (alloc_entry_i.kind == MISS_FENCE) ? '1 : '0;
+        end
       end
 
-      if (alloc_i) begin
-        state_q[alloc_idx_o] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
-        no_install_q[alloc_idx_o] <= alloc_no_install_i;
-        covered_q[alloc_idx_o] <= 1'b0;
-        slot_held_q[alloc_idx_o] <= alloc_out_i && alloc_entry_i.needs_slot;
-        sent_q[alloc_idx_o] <= 1'b0;
-        err_q[alloc_idx_o] <= 1'b0;
-        answered_q[alloc_idx_o] <= 1'b0;
-        if (!hazard_set_i || (hazard_set_idx_i != alloc_idx_o)) hazard_q[alloc_idx_o] <= 1'b0;
-        bank_wait_q[alloc_idx_o] <= (alloc_out_i && (alloc_entry_i.kind == MISS_FENCE)) ? '1 : '0;
-      end
+      if (alloc_i) state_q[alloc_idx_o] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
     end
   end
 

@@ -38,11 +38,12 @@ module rz_l1_sequencer
     output miss_entry_t            alloc_entry_o,
     output logic                   alloc_out_o,
     output logic                   alloc_no_install_o,
+    output logic                   alloc_slot_o,
     output logic                   join_o,
     output logic                   pick_take_o,
     output logic                   pick_done_o,
-    output logic                   miss_hazard_set_o,
-    output logic [MissIdxW-1:0]    miss_hazard_idx_o,
+    output logic                   miss_alloc_hazard_o,
+    output logic                   miss_pick_hazard_o,
 
     // WCB
     input  logic                   wcb_s1_open_hit_i,
@@ -152,8 +153,15 @@ module rz_l1_sequencer
   assign alloc_o = s1_load_alloc || s1_atomic || s1_fence_alloc;
   assign alloc_entry_o = entry;
   assign alloc_out_o = s1_enqueue;
-  assign alloc_no_install_o = s1_load_alloc && miss_joinable_i;
   assign join_o = s1_join;
+
+  // Values for a new entry, given whether or not stage 1 allocates, so that
+  // they do not wait for the hit and the join. Only an atomic or a fence
+  // that goes out at once holds a slot, and only a load or such an atomic
+  // waits for a reserved-lane write.
+  assign alloc_no_install_o = s1_load && miss_joinable_i;
+  assign alloc_slot_o = (s1_atomic || s1_fence_alloc) && s1_direct && entry.needs_slot;
+  assign miss_alloc_hazard_o = (s1_load || (s1_atomic && s1_direct)) && s1_reserved_live;
 
   // Side queueing
   logic        side_miss;
@@ -211,6 +219,8 @@ module rz_l1_sequencer
   assign pick_take_o = side_miss;
   assign pick_done_o = side_miss && (miss_pick_kind_i == MISS_FENCE) && !miss_pick_banks_i;
   assign wcb_close_drain_o = side_wcb && (wcb_snap_i[wcb_pick_idx_i] || side_wcb_reserved);
+  assign miss_pick_hazard_o = (miss_pick_kind_i != MISS_FENCE) && !miss_pick_banks_i &&
+      side_reserved_live;
 
   // Queue pushes, WCB closes and hazards
   always_comb begin
@@ -223,8 +233,6 @@ module rz_l1_sequencer
     wcb_close_reserved_o = 1'b0;
     hazard_live_o = 1'b0;
     hazard_idx_o = '0;
-    miss_hazard_set_o = 1'b0;
-    miss_hazard_idx_o = '0;
 
     if (s1_enqueue) begin
       normal_desc_o.req_valid = 1'b1;
@@ -239,8 +247,6 @@ module rz_l1_sequencer
         wcb_close_idx_o = wcb_s1_open_idx_i;
         hazard_live_o = s1_reserved_live;
         hazard_idx_o = wcb_s1_reserved_idx_i;
-        miss_hazard_set_o = s1_reserved_live;
-        miss_hazard_idx_o = miss_alloc_idx_i;
       end
     end else if (side_fence_banks) begin
       normal_push_o = '1;
@@ -256,8 +262,6 @@ module rz_l1_sequencer
       wcb_close_idx_o = wcb_side_open_idx_i;
       hazard_live_o = side_reserved_live;
       hazard_idx_o = wcb_side_reserved_idx_i;
-      miss_hazard_set_o = side_reserved_live;
-      miss_hazard_idx_o = miss_pick_idx_i;
     end else if (side_wcb) begin
       wcb_close_o = 1'b1;
       wcb_close_idx_o = wcb_pick_idx_i;
