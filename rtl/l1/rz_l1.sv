@@ -144,7 +144,9 @@ module rz_l1
   logic                   unused_wcb_side_normal_hit;
   logic                   wcb_pick_valid;
   logic [WcbIdxW-1:0]     wcb_pick_idx;
-  line_t                  wcb_pick_line;
+  line_t                  wcb_pick_all_line;
+  line_t                  wcb_pick_rest_line;
+  logic                   wcb_pick_rest;
   logic                   wcb_snap_any;
   logic                   store_wait;
   wcb_state_e             wcb_state      [WcbEntries];
@@ -377,7 +379,9 @@ module rz_l1
       .wcb_side_reserved_idx_i(wcb_side_reserved_idx),
       .wcb_pick_valid_i       (wcb_pick_valid),
       .wcb_pick_idx_i         (wcb_pick_idx),
-      .wcb_pick_line_i        (wcb_pick_line),
+      .wcb_pick_all_line_i    (wcb_pick_all_line),
+      .wcb_pick_rest_line_i   (wcb_pick_rest_line),
+      .wcb_pick_rest_i        (wcb_pick_rest),
       .wcb_snap_i             (wcb_snap),
       .wcb_state_i            (wcb_state),
       .wcb_line_i             (wcb_line),
@@ -427,7 +431,9 @@ module rz_l1
       .store_wait_i       (store_wait),
       .pick_valid_o       (wcb_pick_valid),
       .pick_idx_o         (wcb_pick_idx),
-      .pick_line_o        (wcb_pick_line),
+      .pick_all_line_o    (wcb_pick_all_line),
+      .pick_rest_line_o   (wcb_pick_rest_line),
+      .pick_rest_o        (wcb_pick_rest),
       .close_i            (wcb_close),
       .close_idx_i        (wcb_close_idx),
       .close_reserved_i   (wcb_close_reserved),
@@ -511,7 +517,9 @@ module rz_l1
       .drain_request_o   (miss_drain_request),
       .drain_snapshot_i  (drain_snapshot),
       .drain_finish_i    (drain_finish),
-      .side_line_i       (wcb_pick_line),
+      .side_all_line_i   (wcb_pick_all_line),
+      .side_rest_line_i  (wcb_pick_rest_line),
+      .side_rest_i       (wcb_pick_rest),
       .side_normal_hit_o (miss_side_normal_hit),
       .bank_busy_o       (miss_bank_busy),
       .entry_o           (miss_entry),

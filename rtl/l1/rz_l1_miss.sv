@@ -87,8 +87,10 @@ module rz_l1_miss
     input  logic                  drain_snapshot_i,
     input  logic                  drain_finish_i,
 
-    // Normal-lane checks
-    input  line_t                 side_line_i,
+    // Normal-lane checks of both WCB pick candidates
+    input  line_t                 side_all_line_i,
+    input  line_t                 side_rest_line_i,
+    input  logic                  side_rest_i,
     output logic                  side_normal_hit_o,
     output logic [NumBanks-1:0]   bank_busy_o,
 
@@ -131,7 +133,8 @@ module rz_l1_miss
   logic [MissEntries-1:0] pick_vec;
   logic [MissEntries-1:0] done_vec;
   logic [MissEntries-1:0] drain_wait_vec;
-  logic [MissEntries-1:0] side_normal_vec;
+  logic [MissEntries-1:0] side_normal_all_vec;
+  logic [MissEntries-1:0] side_normal_rest_vec;
   logic [MissEntries-1:0] bank_fence_vec;
 
   assign slot_free_o = (32'(slots_used_q) < SyncSlots);
@@ -155,8 +158,10 @@ module rz_l1_miss
           (!entry_q[i].needs_slot || slot_held_q[i] || slot_free_o);
       done_vec[i] = (state_q[i] == MISS_DONE);
       drain_wait_vec[i] = (state_q[i] == MISS_WAIT) && entry_q[i].wait_drain && !covered_q[i];
-      side_normal_vec[i] = (state_q[i] == MISS_OUT) && (entry_q[i].kind != MISS_FENCE) &&
-          !bank_fence_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == side_line_i);
+      side_normal_all_vec[i] = (state_q[i] == MISS_OUT) && (entry_q[i].kind != MISS_FENCE) &&
+          !bank_fence_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == side_all_line_i);
+      side_normal_rest_vec[i] = (state_q[i] == MISS_OUT) && (entry_q[i].kind != MISS_FENCE) &&
+          !bank_fence_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == side_rest_line_i);
     end
   end
 
@@ -186,7 +191,10 @@ module rz_l1_miss
   assign done_valid_o = (done_vec != '0);
   assign done_idx_o = first_index(done_vec);
   assign drain_request_o = (drain_wait_vec != '0);
-  assign side_normal_hit_o = (side_normal_vec != '0);
+
+  // Both WCB candidates are compared, and the WCB's registered close picks
+  // the result, so that its select does not sit in front of 32 compares.
+  assign side_normal_hit_o = side_rest_i ? (side_normal_rest_vec != '0) : (side_normal_all_vec != '0);
 
   // Pick of a waiting entry
   // The pick is registered, so it is worked out a cycle ahead, once over

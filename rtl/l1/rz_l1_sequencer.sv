@@ -56,7 +56,9 @@ module rz_l1_sequencer
     input  logic [WcbIdxW-1:0]     wcb_side_reserved_idx_i,
     input  logic                   wcb_pick_valid_i,
     input  logic [WcbIdxW-1:0]     wcb_pick_idx_i,
-    input  line_t                  wcb_pick_line_i,
+    input  line_t                  wcb_pick_all_line_i,
+    input  line_t                  wcb_pick_rest_line_i,
+    input  logic                   wcb_pick_rest_i,
     input  logic [WcbEntries-1:0]  wcb_snap_i,
     input  wcb_state_e             wcb_state_i [WcbEntries],
     input  line_t                  wcb_line_i  [WcbEntries],
@@ -180,31 +182,49 @@ module rz_l1_sequencer
   assign side_miss = !s1_enqueue && miss_pick_valid_i;
   assign side_fence_banks = side_miss && miss_pick_banks_i;
   assign side_atomic = side_miss && (miss_pick_kind_i != MISS_FENCE) && !miss_pick_banks_i;
-  assign side_line = miss_pick_valid_i ? miss_pick_line_i : wcb_pick_line_i;
+  assign side_line = miss_pick_valid_i ? miss_pick_line_i :
+      (wcb_pick_rest_i ? wcb_pick_rest_line_i : wcb_pick_all_line_i);
 
   // The WCB looks up the miss table's picked line and the miss table the
   // WCB's picked line, and the WCB's own picked line is looked up here, so
   // that no lookup waits for the choice between the two picks. Only the
-  // WCB line needs the normal-lane check.
-  logic [WcbEntries-1:0] pick_reserved_vec;
-  logic [WcbEntries-1:0] pick_normal_vec;
+  // WCB line needs the normal-lane check. Both WCB candidates are looked up
+  // and the WCB's registered close chooses after the compares.
+  logic [WcbEntries-1:0] all_reserved_vec;
+  logic [WcbEntries-1:0] all_normal_vec;
+  logic [WcbEntries-1:0] rest_reserved_vec;
+  logic [WcbEntries-1:0] rest_normal_vec;
+  logic [WcbIdxW-1:0]    all_reserved_idx;
+  logic [WcbIdxW-1:0]    rest_reserved_idx;
+  logic                  all_reserved_live;
+  logic                  rest_reserved_live;
   logic [WcbIdxW-1:0]    pick_reserved_idx;
   logic                  pick_reserved_live;
+  logic                  pick_normal_hit;
 
   always_comb begin
     for (int unsigned i = 0; i < WcbEntries; i++) begin
-      pick_reserved_vec[i] = ((wcb_state_i[i] == WCB_QUEUED_R) || (wcb_state_i[i] == WCB_SENT_R)) &&
-          (wcb_line_i[i] == wcb_pick_line_i);
-      pick_normal_vec[i] = ((wcb_state_i[i] == WCB_QUEUED_N) || (wcb_state_i[i] == WCB_SENT_N)) &&
-          (wcb_line_i[i] == wcb_pick_line_i);
+      all_reserved_vec[i] = ((wcb_state_i[i] == WCB_QUEUED_R) || (wcb_state_i[i] == WCB_SENT_R)) &&
+          (wcb_line_i[i] == wcb_pick_all_line_i);
+      all_normal_vec[i] = ((wcb_state_i[i] == WCB_QUEUED_N) || (wcb_state_i[i] == WCB_SENT_N)) &&
+          (wcb_line_i[i] == wcb_pick_all_line_i);
+      rest_reserved_vec[i] = ((wcb_state_i[i] == WCB_QUEUED_R) || (wcb_state_i[i] == WCB_SENT_R)) &&
+          (wcb_line_i[i] == wcb_pick_rest_line_i);
+      rest_normal_vec[i] = ((wcb_state_i[i] == WCB_QUEUED_N) || (wcb_state_i[i] == WCB_SENT_N)) &&
+          (wcb_line_i[i] == wcb_pick_rest_line_i);
     end
   end
 
-  assign pick_reserved_idx = WcbIdxW'(lowest_set(32'(pick_reserved_vec)));
-  assign pick_reserved_live = (pick_reserved_vec != '0) && !(ack_i && (ack_idx_i == pick_reserved_idx));
+  assign all_reserved_idx = WcbIdxW'(lowest_set(32'(all_reserved_vec)));
+  assign rest_reserved_idx = WcbIdxW'(lowest_set(32'(rest_reserved_vec)));
+  assign all_reserved_live = (all_reserved_vec != '0) && !(ack_i && (ack_idx_i == all_reserved_idx));
+  assign rest_reserved_live = (rest_reserved_vec != '0) && !(ack_i && (ack_idx_i == rest_reserved_idx));
+  assign pick_reserved_idx = wcb_pick_rest_i ? rest_reserved_idx : all_reserved_idx;
+  assign pick_reserved_live = wcb_pick_rest_i ? rest_reserved_live : all_reserved_live;
+  assign pick_normal_hit = wcb_pick_rest_i ? (rest_normal_vec != '0) : (all_normal_vec != '0);
   assign side_reserved_live = wcb_side_reserved_hit_i &&
       !(ack_i && (ack_idx_i == wcb_side_reserved_idx_i));
-  assign side_normal_live = miss_side_normal_hit_i || (pick_normal_vec != '0);
+  assign side_normal_live = miss_side_normal_hit_i || pick_normal_hit;
 
   // Every line the WCB gives up, aged and high-water lines too, takes the
   // reserved lane unless its line has normal-lane traffic out. On the normal

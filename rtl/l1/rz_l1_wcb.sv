@@ -42,7 +42,9 @@ module rz_l1_wcb
     input  logic                    store_wait_i,
     output logic                    pick_valid_o,
     output logic [WcbIdxW-1:0]      pick_idx_o,
-    output line_t                   pick_line_o,
+    output line_t                   pick_all_line_o,
+    output line_t                   pick_rest_line_o,
+    output logic                    pick_rest_o,
 
     // Close an open entry into a bank queue
     input  logic                    close_i,
@@ -165,7 +167,6 @@ module rz_l1_wcb
   logic                  pick_closed_q;
   logic                  pick_valid;
   logic [WcbIdxW-1:0]    pick_idx;
-  line_t                 pick_line;
   logic [WcbEntries-1:0] pick_mask;
   logic [WcbEntries-1:0] open_rest;
   logic [WcbIdxW:0]      open_count;
@@ -202,7 +203,6 @@ module rz_l1_wcb
   assign pick_closed = close_i && pick_valid && (close_idx_i == pick_idx);
   assign pick_valid = pick_closed_q ? rest_valid_q : all_valid_q;
   assign pick_idx = pick_closed_q ? rest_idx_q : all_idx_q;
-  assign pick_line = pick_closed_q ? rest_line_q : all_line_q;
 
   // The aged flags are set a cycle ahead too: a line whose age has reached
   // the limit is past it in the next cycle. An age saturates at all ones,
@@ -233,10 +233,14 @@ module rz_l1_wcb
     end
   end
 
-  // A picked line that something else closed in the last cycle is no longer a pick
+  // A picked line that something else closed in the last cycle is no longer a
+  // pick. Both candidate lines go out with the select, so that the line
+  // compares do not wait for it.
   assign pick_valid_o = pick_valid && open_vec[pick_idx];
   assign pick_idx_o = pick_idx;
-  assign pick_line_o = pick_line;
+  assign pick_all_line_o = all_line_q;
+  assign pick_rest_line_o = rest_line_q;
+  assign pick_rest_o = pick_closed_q;
 
   // Store target: merge into the open entry of the line, else the first free one
   logic                  store_merge;
