@@ -32,6 +32,7 @@ module rz_l1_miss
     input  miss_entry_t           alloc_entry_i,
     input  logic                  alloc_out_i,
     input  logic                  alloc_no_install_i,
+    input  logic                  alloc_slot_i,
     output logic                  slot_free_o,
 
     // Waiters
@@ -53,10 +54,11 @@ module rz_l1_miss
     input  logic                  pick_take_i,
     input  logic                  pick_done_i,
 
-    // Reserved-lane hazards
-    input  logic                  hazard_set_i,
-    input  logic [MissIdxW-1:0]   hazard_set_idx_i,
-    input  logic [WcbIdxW-1:0]    hazard_wcb_idx_i,
+    // Reserved-lane hazards of a new entry and of the pick
+    input  logic                  alloc_hazard_i,
+    input  logic [WcbIdxW-1:0]    alloc_hazard_wcb_i,
+    input  logic                  pick_hazard_i,
+    input  logic [WcbIdxW-1:0]    pick_hazard_wcb_i,
     input  logic                  hazard_clear_i,
     input  logic [WcbIdxW-1:0]    hazard_clear_wcb_i,
 
@@ -85,8 +87,10 @@ module rz_l1_miss
     input  logic                  drain_snapshot_i,
     input  logic                  drain_finish_i,
 
-    // Normal-lane checks
-    input  line_t                 side_line_i,
+    // Normal-lane checks of both WCB pick candidates
+    input  line_t                 side_all_line_i,
+    input  line_t                 side_rest_line_i,
+    input  logic                  side_rest_i,
     output logic                  side_normal_hit_o,
     output logic [NumBanks-1:0]   bank_busy_o,
 
@@ -123,13 +127,15 @@ module rz_l1_miss
 
   // Entry vectors
   logic [MissEntries-1:0] free_vec;
+  logic [MissEntries-1:0] first_free_vec;
   logic [MissEntries-1:0] read_vec;
   logic [MissEntries-1:0] s1_line_vec;
   logic [MissEntries-1:0] joinable_vec;
   logic [MissEntries-1:0] pick_vec;
   logic [MissEntries-1:0] done_vec;
   logic [MissEntries-1:0] drain_wait_vec;
-  logic [MissEntries-1:0] side_normal_vec;
+  logic [MissEntries-1:0] side_normal_all_vec;
+  logic [MissEntries-1:0] side_normal_rest_vec;
   logic [MissEntries-1:0] bank_fence_vec;
 
   assign slot_free_o = (32'(slots_used_q) < SyncSlots);
@@ -153,8 +159,10 @@ module rz_l1_miss
           (!entry_q[i].needs_slot || slot_held_q[i] || slot_free_o);
       done_vec[i] = (state_q[i] == MISS_DONE);
       drain_wait_vec[i] = (state_q[i] == MISS_WAIT) && entry_q[i].wait_drain && !covered_q[i];
-      side_normal_vec[i] = (state_q[i] == MISS_OUT) && (entry_q[i].kind != MISS_FENCE) &&
-          !bank_fence_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == side_line_i);
+      side_normal_all_vec[i] = (state_q[i] == MISS_OUT) && (entry_q[i].kind != MISS_FENCE) &&
+          !bank_fence_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == side_all_line_i);
+      side_normal_rest_vec[i] = (state_q[i] == MISS_OUT) && (entry_q[i].kind != MISS_FENCE) &&
+          !bank_fence_vec[i] && (entry_q[i].addr[AddrW-1:OffsetW] == side_rest_line_i);
     end
   end
 
@@ -179,12 +187,25 @@ module rz_l1_miss
   assign free_count_o = free_count_q;
 
   assign alloc_idx_o = first_index(free_vec);
+
+  // The first free entry is also found as a one-hot straight from the free
+  // vector, not by decoding its index, because it enables every field and
+  // flag of the entry.
+  always_comb begin
+    for (int unsigned i = 0; i < MissEntries; i++) begin
+      first_free_vec[i] = free_vec[i] && ((free_vec & ((MissEntries'(1) << i) - 1'b1)) == '0);
+    end
+  end
+
   assign s1_joinable_o = (joinable_vec != '0);
   assign s1_joinable_idx_o = first_index(joinable_vec);
   assign done_valid_o = (done_vec != '0);
   assign done_idx_o = first_index(done_vec);
   assign drain_request_o = (drain_wait_vec != '0);
-  assign side_normal_hit_o = (side_normal_vec != '0);
+
+  // Both WCB candidates are compared, and the WCB's registered close picks
+  // the result, so that its select does not sit in front of 32 compares.
+  assign side_normal_hit_o = side_rest_i ? (side_normal_rest_vec != '0) : (side_normal_all_vec != '0);
 
   // Pick of a waiting entry
   // The pick is registered, so it is worked out a cycle ahead, once over
@@ -265,7 +286,7 @@ module rz_l1_miss
   logic slot_take;
   logic slot_give;
 
-  assign slot_take = (alloc_i && alloc_out_i && alloc_entry_i.needs_slot) || (pick_take_i && pick.slot);
+  assign slot_take = (alloc_i && alloc_slot_i) || (pick_take_i && pick.slot);
   assign slot_give = retire_i && slot_held_q[retire_idx_i];
 
   // Entries
@@ -309,12 +330,15 @@ module rz_l1_miss
       if (pick_take_i) begin
         state_q[pick_idx_o] <= pick_done_i ? MISS_DONE : MISS_OUT;
         slot_held_q[pick_idx_o] <= entry_q[pick_idx_o].needs_slot;
-        bank_wait_q[pick_idx_o] <= bank_fence_vec[pick_idx_o] ? '1 : '0;
       end
 
-      if (hazard_set_i) begin
-        hazard_q[hazard_set_idx_i] <= 1'b1;
-        hazard_wcb_q[hazard_set_idx_i] <= hazard_wcb_idx_i;
+      // A waiting entry's bank-wait bits and hazard are never read, so the
+      // pick's are written in every cycle and not only when it is taken,
+      // which stage 1 decides late.
+      if (pick.valid) begin
+        bank_wait_q[pick_idx_o] <= bank_fence_vec[pick_idx_o] ? '1 : '0;
+        hazard_q[pick_idx_o] <= pick_hazard_i;
+        hazard_wcb_q[pick_idx_o] <= pick_hazard_wcb_i;
       end
 
       if (sent_i) sent_q[sent_idx_i] <= 1'b1;
@@ -352,23 +376,27 @@ module rz_l1_miss
 
       if (fill_done_i) state_q[fill_done_idx_i] <= MISS_FREE;
 
-      // The fields are written into the first free entry in every cycle,
-      // so the allocation, which is decided late in stage 1, does not have
-      // to enable some 4,000 flops. A free entry's fields are never read.
+      // The fields and flags are written into the first free entry in every
+      // cycle, so the allocation, which is decided late in stage 1, only
+      // enables the state. A free entry's fields and flags are never read,
+      // and each value given here is the one the allocation would write.
       for (int unsigned i = 0; i < MissEntries; i++) begin
-        if (free_vec[i] && (alloc_idx_o == MissIdxW'(i))) entry_q[i] <= alloc_entry_i;
+        if (first_free_vec[i]) begin
+          entry_q[i]      <= alloc_entry_i;
+          no_install_q[i] <= alloc_no_install_i;
+          covered_q[i]    <= 1'b0;
+          slot_held_q[i]  <= alloc_slot_i;
+          sent_q[i]       <= 1'b0;
+          err_q[i]        <= 1'b0;
+          answered_q[i]   <= 1'b0;
+          hazard_q[i]     <= alloc_hazard_i;
+          hazard_wcb_q[i] <= alloc_hazard_wcb_i;
+          bank_wait_q[i]  <= (alloc_entry_i.kind == MISS_FENCE) ? '1 : '0;
+        end
       end
 
-      if (alloc_i) begin
-        state_q[alloc_idx_o] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
-        no_install_q[alloc_idx_o] <= alloc_no_install_i;
-        covered_q[alloc_idx_o] <= 1'b0;
-        slot_held_q[alloc_idx_o] <= alloc_out_i && alloc_entry_i.needs_slot;
-        sent_q[alloc_idx_o] <= 1'b0;
-        err_q[alloc_idx_o] <= 1'b0;
-        answered_q[alloc_idx_o] <= 1'b0;
-        if (!hazard_set_i || (hazard_set_idx_i != alloc_idx_o)) hazard_q[alloc_idx_o] <= 1'b0;
-        bank_wait_q[alloc_idx_o] <= (alloc_out_i && (alloc_entry_i.kind == MISS_FENCE)) ? '1 : '0;
+      for (int unsigned i = 0; i < MissEntries; i++) begin
+        if (alloc_i && first_free_vec[i]) state_q[i] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
       end
     end
   end
@@ -429,6 +457,9 @@ module rz_l1_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(joinable_vec));
   alloc_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> (free_vec != '0));
+  first_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_vec != '0) |-> (first_free_vec == (MissEntries'(1) << alloc_idx_o)));
   slots_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slots_used_q) <= SyncSlots);
   slot_take_room_a :
