@@ -422,8 +422,14 @@ is added between the arbiter and those flops.
 Stage 1 decides late whether a request allocates a miss entry, which WCB
 entry a store writes and what goes to the bank queues, so none of these
 decisions enables a wide register directly. The miss table writes the fields
-of a new entry into its first free entry in every cycle, and the allocation
-only sets the entry's state and flags. The WCB writes a store's mask and data
+and flags of a new entry into its first free entry in every cycle, and the
+allocation only sets the entry's state. The sequencer gives the flag values
+from signals that do not wait for the hit or the join. For example, a new
+entry holds a sync slot only when it is an atomic or fence that goes out at
+once, which a load never is. In the same way the waiting entry in the miss
+table's pick takes its bank-wait bits and its reserved-lane hazard in every
+cycle, because no one reads them while it waits, and only its state and its
+held slot wait for the take. The WCB writes a store's mask and data
 one cycle after stage 1, from registers. The next store reaches stage 1 two
 cycles later at the soonest, and a line closed in this cycle is read for its
 flit two cycles later at the soonest, so nothing sees the difference. A push
@@ -441,7 +447,10 @@ registers too. Each is worked out a cycle ahead twice, once over every
 candidate and once without the current pick, and both results are
 registered. Whether the current pick was closed or taken is registered as
 well and chooses between them in the next cycle, so that late decision only
-reaches one flop. So a line or an entry can still be handed on every cycle. A registered WCB pick that another
+reaches one flop. So a line or an entry can still be handed on every cycle.
+The WCB hands out both candidate lines with its select, and the miss table
+and the sequencer compare each of them, so the select chooses between
+compare results and not in front of the compares. A registered WCB pick that another
 request closed meanwhile is dropped for a cycle. The aged flags are set a
 cycle ahead, which keeps the age limit exact.
 
