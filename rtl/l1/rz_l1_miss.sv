@@ -127,7 +127,6 @@ module rz_l1_miss
 
   // Entry vectors
   logic [MissEntries-1:0] free_vec;
-  logic [MissEntries-1:0] first_free_vec;
   logic [MissEntries-1:0] read_vec;
   logic [MissEntries-1:0] s1_line_vec;
   logic [MissEntries-1:0] joinable_vec;
@@ -187,16 +186,6 @@ module rz_l1_miss
   assign free_count_o = free_count_q;
 
   assign alloc_idx_o = first_index(free_vec);
-
-  // The first free entry is also found as a one-hot straight from the free
-  // vector, not by decoding its index, because it enables every field and
-  // flag of the entry.
-  always_comb begin
-    for (int unsigned i = 0; i < MissEntries; i++) begin
-      first_free_vec[i] = free_vec[i] && ((free_vec & ((MissEntries'(1) << i) - 1'b1)) == '0);
-    end
-  end
-
   assign s1_joinable_o = (joinable_vec != '0);
   assign s1_joinable_idx_o = first_index(joinable_vec);
   assign done_valid_o = (done_vec != '0);
@@ -381,7 +370,7 @@ module rz_l1_miss
       // enables the state. A free entry's fields and flags are never read,
       // and each value given here is the one the allocation would write.
       for (int unsigned i = 0; i < MissEntries; i++) begin
-        if (first_free_vec[i]) begin
+        if (free_vec[i] && (alloc_idx_o == MissIdxW'(i))) begin
           entry_q[i]      <= alloc_entry_i;
           no_install_q[i] <= alloc_no_install_i;
           covered_q[i]    <= 1'b0;
@@ -395,9 +384,7 @@ module rz_l1_miss
         end
       end
 
-      for (int unsigned i = 0; i < MissEntries; i++) begin
-        if (alloc_i && first_free_vec[i]) state_q[i] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
-      end
+      if (alloc_i) state_q[alloc_idx_o] <= alloc_out_i ? MISS_OUT : MISS_WAIT;
     end
   end
 
@@ -457,9 +444,6 @@ module rz_l1_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(joinable_vec));
   alloc_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> (free_vec != '0));
-  first_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (free_vec != '0) |-> (first_free_vec == (MissEntries'(1) << alloc_idx_o)));
   slots_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slots_used_q) <= SyncSlots);
   slot_take_room_a :
