@@ -216,20 +216,27 @@ module rz_l1_miss
   pick_t                  pick_rest_q;
   logic                   pick_taken_q;
   pick_t                  pick;
-  logic [MissEntries-1:0] pick_rest_vec;
+  logic                   pick_rest_valid;
+  logic [MissEntries-1:0] rest_of_all_vec;
+  logic [MissEntries-1:0] rest_of_rest_vec;
   logic [MissIdxW-1:0]    pick_all_idx;
   logic [MissIdxW-1:0]    pick_rest_idx;
 
   assign pick = pick_taken_q ? pick_rest_q : pick_all_q;
 
+  // The entries other than the pick are found for both registered
+  // candidates, and the registered take selects between them after the
+  // priority encoders, so it does not sit in front of them.
   always_comb begin
     for (int unsigned i = 0; i < MissEntries; i++) begin
-      pick_rest_vec[i] = pick_vec[i] && !(pick.valid && (pick.idx == MissIdxW'(i)));
+      rest_of_all_vec[i] = pick_vec[i] && !(pick_all_q.valid && (pick_all_q.idx == MissIdxW'(i)));
+      rest_of_rest_vec[i] = pick_vec[i] && !(pick_rest_q.valid && (pick_rest_q.idx == MissIdxW'(i)));
     end
   end
 
+  assign pick_rest_valid = pick_taken_q ? (rest_of_rest_vec != '0) : (rest_of_all_vec != '0);
   assign pick_all_idx = first_index(pick_vec);
-  assign pick_rest_idx = first_index(pick_rest_vec);
+  assign pick_rest_idx = pick_taken_q ? first_index(rest_of_rest_vec) : first_index(rest_of_all_vec);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,7 +250,7 @@ module rz_l1_miss
       pick_all_q.banks  <= bank_fence_vec[pick_all_idx];
       pick_all_q.line   <= entry_q[pick_all_idx].addr[AddrW-1:OffsetW];
       pick_all_q.slot   <= entry_q[pick_all_idx].needs_slot && !slot_held_q[pick_all_idx];
-      pick_rest_q.valid <= (pick_rest_vec != '0);
+      pick_rest_q.valid <= pick_rest_valid;
       pick_rest_q.idx   <= pick_rest_idx;
       pick_rest_q.kind  <= entry_q[pick_rest_idx].kind;
       pick_rest_q.banks <= bank_fence_vec[pick_rest_idx];
