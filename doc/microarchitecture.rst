@@ -397,13 +397,13 @@ a pick register, and the next cycle reads the flit from the WCB line or the
 miss entry into the output register. A picked WCB line is closed and the
 miss fields the flit carries do not change while it is out, so the read can
 wait a cycle. The fence step and its order can change, so they are taken at
-the pick. The miss table only records that its request is out, so it is told
-from a register loaded at the pick, a cycle before the flit leaves and well
-before any response can come back. The WCB is told in the pick cycle, because a drain
-line that takes the normal lane becomes a normal-lane line at its send, and
-the next cycle's stage-1 and side lookups read that. Each bank works out its
-WCB entry before the arbiter, and the one-hot grant selects it. A returned
-credit sits in its register for one cycle, where it
+the pick. The miss table only records that its request is out, so it is
+told from a register loaded at the pick, a cycle before the flit leaves and
+well before any response can come back. The WCB is told in the pick cycle,
+because a drain line that takes the normal lane becomes a normal-lane line
+at its send, and the next cycle's stage-1 and side lookups read that. Each
+bank works out its WCB entry before the arbiter, and the one-hot grant
+selects it. A returned credit sits in its register for one cycle, where it
 already counts, and is added to the counter at the end of that cycle. A
 normal-lane request for a line whose drain write is on the reserved lane
 waits for that write's acknowledgment, so a line is never in flight on both
@@ -468,8 +468,8 @@ well and chooses between them in the next cycle, so that late decision only
 reaches one flop. So a line or an entry can still be handed on every cycle.
 The WCB hands out both candidate lines with its select, and the miss table
 and the sequencer compare each of them, so the select chooses between
-compare results and not in front of the compares. A registered WCB pick that another
-request closed meanwhile is dropped for a cycle. The aged flags are set a
+compare results and not in front of the compares. A registered WCB pick
+that another request closed meanwhile is dropped for a cycle. The aged flags are set a
 cycle ahead, which keeps the age limit exact.
 
 The boundary registers cost a miss two cycles in the L1, one for the output

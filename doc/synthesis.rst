@@ -374,11 +374,12 @@ Results
 -------
 
 The figures below come from ``make synth``, and ``syn/report.sh`` prints
-them from the reports in ``build/syn/<unit>``. The control block, the L1 and
-the crossbar were run on the RTL in which the L1 sends a fence to several
-banks in one flit, the crossbar takes a bank mask with every request and
-the control block has its own reset, one unit at a time
-(``make synth SYN_UNITS=rz_ctrl``, then ``rz_l1``, then ``rz_xbar``). The
+them from the reports in ``build/syn/<unit>``. The control block and the
+crossbar were run on the RTL in which the L1 sends a fence to several banks
+in one flit, the crossbar takes a bank mask with every request and the
+control block has its own reset, one unit at a time
+(``make synth SYN_UNITS=rz_ctrl``, then ``rz_xbar``). The L1 was run last,
+on its current RTL (``make synth SYN_UNITS=rz_l1``). The
 memory port was run once its registered boundary was merged and the bank
 once all five units had theirs, and those rows are kept from those runs
 (see the bank's paragraph below for its RTL). The cells are the instances
@@ -459,15 +460,15 @@ of the run's OpenROAD process.
      - ``g_cu[2].u_xpoint/u_normal/nonempty_q`` to ``offer_q``
    * - ``rz_l1``
      - ``make synth SYN_UNITS=rz_l1``
-     - 237,739
-     - 32,101
-     - -352.3
-     - -10.9
-     - -46.5
-     - 10
-     - 1.7
-     - 4
-     - ``u_miss/state_q`` to ``u_miss/bank_wait_q``
+     - 245,008
+     - 32,873
+     - -233.1
+     - +0.6
+     - 0
+     - 0
+     - 1.8
+     - 11
+     - ``u_issue/pick_miss_q`` to ``u_issue/out_flit_q``
    * - ``rz_l2_bank``
      - ``make synth SYN_UNITS=rz_l2_bank``
      - 360,027 (sized)
@@ -498,12 +499,12 @@ Yosys maps the units to these cells, each part counted once per instance:
      -
      - 47,972
    * - ``rz_l1``
-     - 913
-     - ``rz_l1_issue`` 53,062, ``rz_l1_miss`` 49,999, ``rz_l1_wcb`` 45,183,
-       ``rz_l1_array`` 39,480, ``rz_l1_front`` 19,658, ``rz_l1_respond``
-       5,469, ``rz_l1_fill`` 1,834, ``rz_l1_sequencer`` 1,272,
+     - 859
+     - ``rz_l1_issue`` 53,692, ``rz_l1_miss`` 52,448, ``rz_l1_wcb`` 45,111,
+       ``rz_l1_array`` 39,511, ``rz_l1_front`` 21,217, ``rz_l1_respond``
+       5,469, ``rz_l1_fill`` 2,970, ``rz_l1_sequencer`` 2,207,
        ``rz_l1_drain`` 121
-     - 216,991
+     - 223,605
    * - ``rz_xbar``
      - 88
      - ``rz_xbar_req_bank`` 8 x 140,996, ``rz_xbar_rsp_cu`` 16 x 17,593
@@ -541,10 +542,14 @@ offer register. The push decode is not on that path. The same flow gave
 -9.6 ps on 6 endpoints there with the bank field and its compare, and before
 the FIFO change -58.0 ps on the push path and -13.0 ps on this one.
 
-With the fence groups in its issue stage the L1 misses 400 MHz by 10.9 ps
-after ``repair_timing``, on 10 endpoints and -46.5 ps in total, and every
-port group is inside its budget. No failing path runs through the
-fence-group logic. They are listed below.
+The L1 meets 400 MHz with +0.6 ps after ``repair_timing`` and no failing
+endpoint, and every port group is inside its budget. After
+``repair_design`` it is at -233.1 ps on 494 endpoints, -43.9 ns in total, so
+``repair_timing`` still has work to do and leaves the L1 close to the
+clock. Its worst path then runs from the issue stage's registered pick
+(``u_issue/pick_miss_q``) through the read of the picked miss entry into the
+flit's output register. The failing groups after ``repair_design`` are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -552,49 +557,48 @@ fence-group logic. They are listed below.
    * - Endpoints
      - Slack (ps)
      - Path
-   * - ``u_miss/bank_wait_q`` (9 bits)
-     - -10.9 to -2.2
-     - From an entry's state (``u_miss/state_q``) through the miss table's
-       pick and the sequencer's take back into the picked entry's bank-wait
-       bits, 37 cells on the worst one. The issue stage is not on it.
-   * - ``u_wcb/state_q`` (1 bit)
-     - -3.3
-     - From a bank queue's head valid (``u_issue/g_queue[1].normal_head_valid_q``)
-       through the send checks, the bank arbiter (``u_issue/u_bank_arb``),
-       the buffer tree of the winner and the select of the winner's WCB
-       index into the WCB's send update. The WCB send takes the winner, not
-       the fence group.
+   * - ``u_issue/g_queue[].u_normal/count_q`` and the pick register
+     - -233.1
+     - From the staged descriptor's lookups through the bank pick into a
+       queue's count.
+   * - ``u_miss/entry_q``, ``bank_wait_q``, ``hazard_q``,
+       ``slot_held_q``
+     - about -180
+     - From an entry's state through the search for the first free entry
+       into that entry's write enable, which covers every field and flag.
+   * - ``u_front/s1_q``
+     - about -160
+     - From the fill being replayed (``u_front/current_idx_q``) through the
+       waiter match in the miss table into the slot pick.
+   * - ``u_wcb/state_q``, ``hazard_q``, ``hazard_idx_q``,
+       ``drain_line_q``
+     - about -125
+     - From a miss entry's state through the stage-1 join check and the
+       sequencer into the close of a WCB entry.
+   * - ``u_array`` tag RAM read registers
+     - about -100
+     - From the CU request port (``cu_req_i``) through the slot pick and
+       the set select.
 
-The fence group's AND-OR of grants and rows feeds the pick register's bank
-mask, the normal credit counters and the pops of the bank queues. The
-tightest path through it is a bank queue's pop at +27.7 ps, from
-``u_issue/g_queue[1].normal_head_valid_q`` through the arbiter and the AND-OR
-into ``u_issue/g_queue[4].u_normal/storage_q``. The bank mask
-(``u_issue/pick_bank_q``) meets by 639.0 ps and the credit counters
-(``u_issue/normal_count_q``) by 766.8 ps. The AND-OR's cells have no names
-after Yosys, so we found them by their connections. They take a grant of the
-arbiter together with a queue's head valid and the miss table's entries,
-and they reach the bank mask, a credit counter and a queue pop alike. These
-paths were read with ``report_checks`` from a second run of
-``syn/timing.tcl`` on the same netlists, which gave the same worst slack and
-failing endpoints.
+These figures are from the last of the runs below, each
+``make synth SYN_UNITS=rz_l1`` with the same settings. The RTL of the
+fence groups missed by 10.9 ps after ``repair_timing`` with -352.3 ps and
+2,556 failing endpoints after ``repair_design``. In that RTL every bank
+queue's storage was written behind the bank pick, the WCB's send waited for
+the encoded winner, a new miss entry's flags and the bank-wait bits of a
+picked entry waited for stage 1's late queueing decision, the WCB's pick
+went through a select in front of 32 line compares in the miss table, and
+the tag read address of a fill waited for a 32-way lookup of its miss entry.
+Each of these now starts at registers or takes the late signal last (see
+L1 data cache in the microarchitecture), and none changes what the L1 does
+at its ports in any cycle.
 
-The L1's earlier +1.1 ps is not reproduced on the RTL just before the fence
-groups either. ``syn/synth.sh rz_l1``, with the settings of
-``make synth SYN_UNITS=rz_l1``, gives -18.2 ps there, -107.7 ps in total on
-20 endpoints, from the fill buffer's head (``u_fill/head_q``) into a tag
-RAM's read register, and into stage 1's data (``u_front/s1_data_q``). That RTL
-already has the WCB's change to the age limit, and Yosys maps its miss table
-to 49,999 cells, not the 50,589 of the earlier run. The L1 thus sits within
-about 20 ps of the clock, and ``repair_timing`` leaves different paths from
-one netlist to the next. The fence groups add 299 cells to
-``rz_l1_issue`` in Yosys.
-
-The tightest port groups are ``cu_req_i`` at +27.6 ps (22 cells) and
-``cu_req_valid_i`` at +220.9 ps, both from the CU request to the tag read,
-and ``rst_ni`` at +71.8 ps (12 cells). ``xreq_banks_o`` meets its 25% by
-281.2 ps through 3 cells, so it is a flop side as classed. Yosys maps the
-whole L1 in 46 seconds, and its largest run takes 0.3 GB. The
+The tightest port groups are ``cu_req_i`` at +91.8 ps (24 cells) and
+``cu_req_valid_i`` at +228.0 ps, both from the CU request to the tag read,
+and ``rst_ni`` at +91.0 ps (11 cells). ``xreq_banks_o`` meets its 25% by
+296.4 ps through 3 cells, so it is a flop side as classed. Yosys maps the
+whole L1 in about two minutes on the shared machine, and its largest run
+takes 0.3 GB. The
 write-combining buffer alone takes 10 seconds and 0.2 GB, where it took 18
 to 37 minutes and over 4 GB before. Its line data was written per byte at a
 computed entry, which Yosys took for a memory with a write port per byte,
@@ -796,10 +800,9 @@ and its ``repair_timing`` has not finished. The paths left are the line state wr
 tags, which can move to M behind a bypass of the lookup and the walk
 engine's read, the detector's own logic from ``d_perform_i``, and the
 decision itself. The crossbar's bank column misses by 8.4 ps from a FIFO's
-head valid through the arbiters to the offer register. The L1 misses by
-10.9 ps, from a miss entry's state through the miss table's pick and the
-sequencer into its bank-wait bits, and from a bank queue's head valid
-through the bank arbiter's winner into a WCB entry's state.
+head valid through the arbiters to the offer register. The L1 meets only
+after ``repair_timing``, and the paths it leaves after ``repair_design``
+are listed with its results above.
 
 Hold is not checked. The clock is ideal, only the slow corner is read, and
 the hold figure in each report is for reference.

@@ -617,6 +617,7 @@ module rz_l1
 
 `ifndef SYNTHESIS
   // No line is in flight on both lanes
+  // A miss entry counts as sent from the cycle its flit is on xreq_o.
   logic [WcbEntries-1:0] lane_overlap;
 
   always_comb begin

@@ -596,12 +596,7 @@ module rz_l1_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wcb_send_o |-> (wcb_send_idx_o == win_wcb) && (wcb_send_reserved_o == win_reserved));
 
-  // Miss send a cycle after its pick, and the flit a cycle after that
-  miss_send_pick_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      miss_pick |=> miss_send_o && (miss_send_idx_o == $past(win_miss)));
-  miss_send_only_pick_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_send_o |-> $past(miss_pick));
+  // The flit follows the miss send by a cycle
   miss_send_flit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       miss_send_o |=> xreq_valid_o && (xreq_lane_o == RZ_LANE_NORMAL) && $onehot(xreq_banks_o) &&

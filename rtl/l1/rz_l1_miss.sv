@@ -468,6 +468,8 @@ module rz_l1_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_i |-> (state_q[fill_idx_i] == MISS_OUT) && (entry_q[fill_idx_i].kind != MISS_FENCE) &&
       !bank_fence_vec[fill_idx_i]);
+  fill_sent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_i |-> sent_q[fill_idx_i]);
   fence_out_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fence_rsp_i |-> (state_q[fence_idx_i] == MISS_OUT) && bank_fence_vec[fence_idx_i] &&

@@ -1,9 +1,4 @@
 // Bank queue of the issue unit, behind its head register
-// It is a flop FIFO whose storage write does not wait for the push. While
-// the queue is not full, the slot at the write pointer is free, so an entry
-// offered with write_i is written there at once, and only the write pointer
-// and the count follow push_i. An entry that is written but not pushed is
-// overwritten by the next write.
 module rz_l1_queue #(
     parameter type data_t = logic [7:0],
     parameter int unsigned Depth = 2
@@ -53,7 +48,12 @@ module rz_l1_queue #(
     end
   end
 
-  // Storage needs no reset, because count_q guards every read
+  // Storage
+  // The slot at the write pointer is free while the queue is not full, so
+  // an offered entry is written there before the push is known, and only
+  // the pointer and the count wait for it. An entry that is not pushed is
+  // overwritten by the next write. No reset is needed, because count_q
+  // guards every read.
   always_ff @(posedge clk_i) begin
     if (write_i && push_ready_o) storage_q[write_ptr_q] <= write_data_i;
   end

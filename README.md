@@ -201,28 +201,27 @@ details below.
 |---|---|---|---|---|---|
 | `rz_ctrl` | 5,086 | +102.9 ps | 0 | APB address decode to an event counter | `make synth SYN_UNITS=rz_ctrl`, finished |
 | `rz_mem_port` | 54,645 | +17.1 ps | 0 | read hazard check to the parked-read mask | `make synth`, finished |
-| `rz_l1` | 237,739 | -10.9 ps | -46.5 ps (10 endpoints) | a miss entry's state through the miss-table pick and the sequencer to the entry's bank-wait bits | `make synth SYN_UNITS=rz_l1`, finished |
+| `rz_l1` | 245,008 | +0.6 ps | 0 | the issue stage's pick register through the miss-entry read to the flit register | `make synth SYN_UNITS=rz_l1`, finished |
 | `rz_xbar`, CU row (`rz_xbar_rsp_cu`) | 23,563 | +248.5 ps | 0 | a FIFO's head valid to the response register | `make synth SYN_UNITS=rz_xbar`, finished |
 | `rz_xbar`, bank column (`rz_xbar_req_bank`) | 162,724 | -8.4 ps | -23.0 ps (4 endpoints) | a FIFO's head valid through the 16-CU pick to the offer register | `make synth SYN_UNITS=rz_xbar`, finished |
 | `rz_xbar`, glue | 28,961 | no timed path | 0 | only wires between the parts | `make synth SYN_UNITS=rz_xbar`, finished |
 | `rz_l2_bank` | 360,027 | -1,902.4 ps | -10.8 us | row stage's way written in M, through D's row bypass and tag compare, to the tags' line state | `make synth SYN_UNITS=rz_l2_bank`, after `repair_design` |
 
-The rows of `rz_ctrl`, `rz_l1` and the crossbar were measured on the RTL
-with the L1's and the crossbar's bank masks and the control block's own
-reset, one unit at a time with the make targets given. The rows of the
-memory port and the bank are kept from earlier runs. The units are timed
-with registered boundaries, and every port group of every unit meets its
-budget, so what is left are paths inside the units. The L1 misses by 10.9
-ps, on paths that do not pass through the issue stage's new fence groups.
-Its RTL just before the fence groups misses by 18.2 ps in the same flow
-(`syn/synth.sh rz_l1` with the settings of `make synth SYN_UNITS=rz_l1`, see
-`doc/synthesis.rst`). The crossbar is timed by its parts because it does not
+The rows of `rz_ctrl` and the crossbar were measured on the RTL with the
+L1's and the crossbar's bank masks and the control block's own reset, and
+the row of `rz_l1` on its current RTL, one unit at a time with the make
+targets given. The rows of the memory port and the bank are kept from
+earlier runs. The units are timed with registered boundaries, and every
+port group of every unit meets its budget, so what is left are paths inside
+the units. The L1 meets 400 MHz after `repair_timing`, but after
+`repair_design` it is still at -233.1 ps on 494 endpoints, so its margin
+rests on `repair_timing` (`doc/synthesis.rst` lists those paths). The crossbar is timed by its parts because it does not
 fit one OpenROAD run here (`doc/synthesis.rst`, Crossbar by parts), and its
 glue is only wires now that each column gets its own bits of the bank masks
 and each row decodes its own senders. The bank misses inside its own logic,
 and its `repair_timing` was stopped before it finished. Yosys maps the L1's
-parts to 53,062 cells for `rz_l1_issue`, 49,999 for `rz_l1_miss`, 45,183 for
-`rz_l1_wcb`, 39,480 for `rz_l1_array`, 19,658 for `rz_l1_front` and under
+parts to 53,692 cells for `rz_l1_issue`, 52,448 for `rz_l1_miss`, 45,111 for
+`rz_l1_wcb`, 39,511 for `rz_l1_array`, 21,217 for `rz_l1_front` and under
 6,000 for each of the others, and the bank's to 84,046 for the detector
 slice, 47,952 for `rz_l2_mshr`, 45,929 for `rz_l2_tags`, 39,669 for
 `rz_l2_data` and under 27,000 for each of the others.
@@ -241,7 +240,7 @@ timed its ports from the clock tree.
 | `rz_ctrl` | default | 5,278 | +422.8 ps | +5.6 ps | +511.7 ps | +15.6 ps | 0 | 0 | pass |
 | `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +84.6 ps | +795.1 ps | +27.8 ps | 0 | 0 | pass |
 | `rz_l1_drain` | default | 252 | +778.0 ps | +72.5 ps | +876.9 ps | +11.5 ps | 0 | 0 | pass |
-| `rz_l1_sequencer` | default | 2,559 | +113.9 ps | +56.6 ps | +576.5 ps | +53.1 ps | 0 | 0 | pass, port delays from the clock port (no clock sink) |
+| `rz_l1_sequencer` | default | 4,356 | +97.5 ps | +56.6 ps | +554.6 ps | +53.1 ps | 0 | 0 | pass, port delays from the clock port (no clock sink) |
 | `rz_reset_sync` | default | 109 | +939.2 ps | +21.3 ps | +1,019.0 ps | +22.7 ps | 0 | 0 | pass |
 
 `doc/layout.rst` plans the runs that take every module through the flow in
@@ -277,23 +276,17 @@ has not been shown on this netlist.
   which leaves little room on a machine of 24 GiB. The CPU time of earlier
   runs (about 13,000 s) was measured on a machine shared with synthesis and
   layout, and the cause of the difference was not looked into.
-- Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port` and the crossbar's
-  CU row and glue, with placement wires and port budgets, after two rounds
-  of RTL fixes at the L1, the bank and the crossbar. `rz_l1` misses by
-  10.9 ps on 10 endpoints with the fence groups
-  (`make synth SYN_UNITS=rz_l1`), none of them on a path through the
-  fence-group logic.
-  Nine are bank-wait bits of the miss table, reached from an entry's state
-  through the miss-table pick and the sequencer, and one is a WCB entry's
-  state, reached from a bank queue's head valid through the bank arbiter's
-  winner. Its earlier +1.1 ps is not reproduced on the RTL just before the
-  fence groups either, which misses by 18.2 ps in the same flow. The
-  crossbar's bank column misses by 8.4 ps on 4 endpoints (from a FIFO's
-  head valid through the 16-CU pick to the offer register), and
-  `rz_l2_bank` by 1,902 ps after `repair_design` inside the bank (the way
-  written in M through D's row bypass, the tag compare and the decision to
-  the tags' line state), with every port group of the three inside its
-  budget. The bank's `repair_timing` was stopped before it finished. The
+- Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port`, `rz_l1` and the
+  crossbar's CU row and glue, with placement wires and port budgets. The
+  L1 meets only after `repair_timing`: after `repair_design` it is at
+  -233.1 ps on 494 endpoints (`make synth SYN_UNITS=rz_l1`), so a small
+  change in the L1 can still move its result. The crossbar's bank column
+  misses by 8.4 ps on 4 endpoints (from a FIFO's head valid through the
+  16-CU pick to the offer register), and `rz_l2_bank` by 1,902 ps after
+  `repair_design` inside the bank (the way written in M through D's row
+  bypass, the tag compare and the decision to the tags' line state), with
+  every port group of the two inside its budget. The bank's
+  `repair_timing` was stopped before it finished. The
   column was -79.0 ps and the bank -2,306 ps before the last round of
   fixes, and `doc/synthesis.rst` gives the paths left. Hold is not checked
   by `make synth`.
