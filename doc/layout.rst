@@ -412,6 +412,15 @@ clock port. Every run passed:
    rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 1 min peak 0.9 GB PASS
    rz_ctrl: cells 5278 area 753.1 um2 utilization 46.2% WC setup 422.8 hold 5.6 BC setup 511.7 hold 15.6 ps drc 0 unrouted 0 time 11 min peak 3.1 GB PASS
 
+The L1's sequencer compares both registered WCB candidates since the L1's
+timing changes, which nearly doubled it, and its layout was run again in
+the same way on that RTL (``make pnr PNR_RUNS=rz_l1_sequencer
+PNR_CORES=2``). It passes:
+
+.. code-block:: text
+
+   rz_l1_sequencer: cells 4356 area 438.3 um2 utilization 9.7% WC setup 97.5 hold 56.6 BC setup 554.6 hold 53.1 ps drc 0 unrouted 0 time 20 min peak 1.7 GB PASS
+
 The other runs of the plan did not finish:
 
 .. list-table::

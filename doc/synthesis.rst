@@ -548,8 +548,9 @@ endpoint, and every port group is inside its budget. After
 ``repair_timing`` still has work to do and leaves the L1 close to the
 clock. Its worst path then runs from the issue stage's registered pick
 (``u_issue/pick_miss_q``) through the read of the picked miss entry into the
-flit's output register. The failing groups after ``repair_design`` are
-listed below.
+flit's output register. The groups that fail after ``repair_design`` were
+found with ``report_checks`` on a second placement of the same netlists,
+which gave the same sized figures, and are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -557,32 +558,30 @@ listed below.
    * - Endpoints
      - Slack (ps)
      - Path
-   * - ``u_issue/g_queue[].u_normal/count_q`` and the pick register
+   * - ``u_issue/g_queue[].u_normal`` count and read pointer (77)
      - -233.1
-     - From the staged descriptor's lookups through the bank pick into a
-       queue's count.
-   * - ``u_miss/entry_q``, ``bank_wait_q``, ``hazard_q``,
-       ``slot_held_q``
-     - about -180
-     - From an entry's state through the search for the first free entry
-       into that entry's write enable, which covers every field and flag.
-   * - ``u_front/s1_q``
-     - about -160
+     - From the staged descriptor (``u_issue/stage_desc_q``) through the
+       bank pick into a queue's pop.
+   * - ``u_front/s1_q`` (136)
+     - -221.2
      - From the fill being replayed (``u_front/current_idx_q``) through the
        waiter match in the miss table into the slot pick.
-   * - ``u_wcb/state_q``, ``hazard_q``, ``hazard_idx_q``,
-       ``drain_line_q``
-     - about -125
+   * - ``u_wcb`` state, hazard, hazard index and drain-line bits (144)
+     - -212.9
      - From a miss entry's state through the stage-1 join check and the
        sequencer into the close of a WCB entry.
-   * - ``u_array`` tag RAM read registers
-     - about -100
-     - From the CU request port (``cu_req_i``) through the slot pick and
-       the set select.
+   * - ``u_array`` tag RAM read registers (112)
+     - -195.5
+     - From the CU request buffer's read slot (``u_front/held_read_q``)
+       through the slot pick and the set select.
+   * - ``u_issue/out_flit_q`` (49)
+     - -110.4
+     - From the pick register through the read of the miss entry.
+   * - ``u_front/s1_data_q`` (23)
+     - -85.7
+     - From a miss entry's state through the done pick into stage 1's data.
 
-These figures are from the last of the runs below, each
-``make synth SYN_UNITS=rz_l1`` with the same settings. The RTL of the
-fence groups missed by 10.9 ps after ``repair_timing`` with -352.3 ps and
+In the same flow, the RTL of the fence groups missed by 10.9 ps after ``repair_timing`` with -352.3 ps and
 2,556 failing endpoints after ``repair_design``. In that RTL every bank
 queue's storage was written behind the bank pick, the WCB's send waited for
 the encoded winner, a new miss entry's flags and the bank-wait bits of a
@@ -598,8 +597,7 @@ The tightest port groups are ``cu_req_i`` at +91.8 ps (24 cells) and
 and ``rst_ni`` at +91.0 ps (11 cells). ``xreq_banks_o`` meets its 25% by
 296.4 ps through 3 cells, so it is a flop side as classed. Yosys maps the
 whole L1 in about two minutes on the shared machine, and its largest run
-takes 0.3 GB. The
-write-combining buffer alone takes 10 seconds and 0.2 GB, where it took 18
+takes 0.3 GB. The write-combining buffer alone takes 10 seconds and 0.2 GB, where it took 18
 to 37 minutes and over 4 GB before. Its line data was written per byte at a
 computed entry, which Yosys took for a memory with a write port per byte,
 and every entry is now written from its own decoded strobes.
