@@ -13,13 +13,13 @@ L1_PARAMS_b8 := -GNumBanks=8 -GSyncSlots=4
 L1_PARAMS_b1 := -GNumBanks=1 -GSyncSlots=1
 L1_PARAMS_b8d1 := -GNumBanks=8 -GSyncSlots=4 -GXbarDepth=1
 L1_TESTS_b8 := smoke latency hits_under_misses dr1 dr2 dr6 dr7 dr8 dr9 lane_behind sync_slots \
-	flash_fill flush wcb_full system_release system_acquire acquire_fence fence_group fence_split \
-	credit_send_cycle reset_first fill_handshake random:1 random:2 random:3 random:4 random:5 random:6
-L1_TESTS_b1 := smoke hits_under_misses dr1 dr2 dr6 dr7 dr8 lane_behind sync_slots flash_fill flush wcb_full \
-	system_release system_acquire acquire_fence fence_group credit_send_cycle reset_first fill_handshake \
-	random:11 random:12 random:13
-L1_TESTS_b8d1 := smoke latency dr9 credit_send_cycle fill_handshake wcb_full fence_group fence_split random:21 \
-	random:22
+	atomic_behind_reserved flash_fill flush wcb_full system_release system_acquire acquire_fence fence_group \
+	fence_split credit_send_cycle reset_first fill_handshake random:1 random:2 random:3 random:4 random:5 random:6
+L1_TESTS_b1 := smoke hits_under_misses dr1 dr2 dr6 dr7 dr8 lane_behind sync_slots atomic_behind_reserved \
+	flash_fill flush wcb_full system_release system_acquire acquire_fence fence_group credit_send_cycle \
+	reset_first fill_handshake random:11 random:12 random:13
+L1_TESTS_b8d1 := smoke latency dr9 credit_send_cycle fill_handshake wcb_full fence_group fence_split \
+	atomic_behind_reserved random:21 random:22
 
 # A test is name or name:seed, and the seed is 1 when none is given
 l1_results = $(foreach t,$(L1_TESTS_$(1)),$(L1_BUILD)/$(1)/$(firstword $(subst :, ,$(t))).$(or $(word 2,$(subst :, ,$(t))),1).result)

@@ -107,6 +107,13 @@ module tb_l1;
   int  fence_spread = 0;
   int  hold_normal_bank = -1;
 
+  // Responses of these lines stay in the bank model until the flag is cleared
+  bit  hold_line[longint];
+
+  function automatic bit response_held(longint line);
+    return hold_line.exists(line) && hold_line[line];
+  endfunction
+
   // ---------------------------------------------------------------------
   // Address map of the random tests
   // ---------------------------------------------------------------------
@@ -560,6 +567,7 @@ module tb_l1;
     int                  bank;
     logic [NumBanks-1:0] banks;
     logic [NumBanks-1:0] free_normal;
+    longint              line;
     int                  id;
     rz_order_e           order;
     rz_scope_e           scope;
@@ -635,6 +643,7 @@ module tb_l1;
       rec.bank = bank;
       rec.banks = xreq_banks;
       rec.free_normal = free_normal;
+      rec.line = longint'(xreq.addr) >> 6;
       rec.id = int'(xreq.id);
       rec.order = xreq.order;
       rec.scope = xreq.scope;
@@ -845,7 +854,7 @@ module tb_l1;
     for (int bank = 0; bank < NumBanks; bank++) begin
       // Completions leave in order of their time
       for (int i = 0; i < completions[bank].size(); i++) begin
-        if (completions[bank][i].ready <= cycle) begin
+        if (completions[bank][i].ready <= cycle && !response_held(completions[bank][i].line)) begin
           response_normal[bank].push_back(completions[bank][i]);
           completions[bank].delete(i);
           i--;
@@ -1396,6 +1405,135 @@ module tb_l1;
     $display("INFO sync_slots: at most %0d acquire-type accesses at the banks (limit %0d)", acquires_max, SyncSlots);
     expect_true(acquires_max <= int'(SyncSlots), "more acquire-type accesses outstanding than sync slots");
     expect_true(acquires_max == int'(SyncSlots), "sync slots never filled");
+  endtask
+
+  // An acquire atomic that waits for a sync slot while a reserved-lane write
+  // of its line is out. Every slot is held by an acquire to another line,
+  // one of them in the line's own bank so that the drain line takes the
+  // reserved lane. Freeing one slot hands the atomic on while the write is
+  // still unacknowledged, and its flit must wait for the acknowledgment.
+  task automatic test_atomic_behind_reserved();
+    int     bank;
+    int     free_slot;
+    int     store;
+    int     atomic;
+    int     holders[SyncSlots];
+    longint line;
+    longint held[SyncSlots];
+    longint deadline;
+    longint write_cycle;
+    longint ack_cycle;
+    longint sent;
+    int     write_id;
+    bit     waited;
+    logic [63:0] stored;
+    bank = 4 % NumBanks;
+    line = make_line(48 + bank, 7);
+    free_slot = (SyncSlots > 1) ? 1 : 0;
+    cfg_high_water = 5'd31;
+    cfg_age_limit = 16'd0;
+    for (int s = 0; s < int'(SyncSlots); s++) begin
+      held[s] = make_line(24 + (bank + s) % int'(NumBanks), 8 + s);
+      hold_line[held[s]] = 1;
+    end
+    hold_line[line] = 1;
+    clear_logs();
+
+    issue(plain_req(RZ_OP_STORE, line, 64'hff), 6, store);
+    wait_op(store);
+    stored = ops[store].req.data[63:0];
+
+    // Fill every sync slot
+    for (int s = 0; s < int'(SyncSlots); s++) begin
+      automatic int slot = s;
+      fork
+        begin
+          issue(atomic_req(held[slot] << 6, RZ_AMO_ADD, 1, RZ_ORD_ACQUIRE, RZ_SCOPE_WG), slot, holders[slot]);
+          wait_op(holders[slot]);
+        end
+      join_none
+    end
+    deadline = cycle + 200;
+    while (cycle < deadline && acquires_at_bank != int'(SyncSlots)) @(posedge clk);
+    expect_true(acquires_at_bank == int'(SyncSlots),
+                $sformatf("only %0d of %0d sync slots in use at the banks", acquires_at_bank, SyncSlots));
+
+    // Give the line up on the reserved lane
+    send_command(bank);
+    write_cycle = -1;
+    write_id = -1;
+    deadline = cycle + 200;
+    while (cycle < deadline && write_cycle < 0) begin
+      @(posedge clk);
+      foreach (flit_log[i]) begin
+        if (flit_log[i].kind == RZ_XREQ_WRITE && flit_log[i].line == line) begin
+          write_cycle = flit_log[i].cycle;
+          write_id = flit_log[i].id;
+          expect_true(flit_log[i].lane == RZ_LANE_RESERVED,
+                      "the drain line left on the normal lane, so no reserved write is out");
+        end
+      end
+    end
+    if (write_cycle < 0) begin
+      fail("the drain command sent no write of the line");
+      return;
+    end
+
+    // The atomic finds every slot held and the write unacknowledged
+    atomic = ops.size();
+    fork
+      issue(atomic_req(line << 6, RZ_AMO_ADD, 1, RZ_ORD_ACQUIRE, RZ_SCOPE_WG), 7, atomic);
+    join_none
+    #0;
+    deadline = cycle + 100;
+    while (cycle < deadline && !ops[atomic].accepted) @(posedge clk);
+    wait_cycles(30);
+    waited = ops[atomic].accepted && !ops[atomic].done &&
+        atomic_flit_cycle(ops[atomic].req.operand) == Never && acquires_at_bank == int'(SyncSlots) &&
+        line_reserved.exists(line) && line_reserved[line] == 1;
+
+    // Free one slot and keep the write unacknowledged for a while
+    hold_line[held[free_slot]] = 0;
+    deadline = cycle + 200;
+    while (cycle < deadline && !ops[holders[free_slot]].done) @(posedge clk);
+    expect_true(ops[holders[free_slot]].done, "the released acquire was never answered");
+    wait_cycles(60);
+    waited = waited && ops[holders[free_slot]].done && line_reserved[line] == 1;
+    expect_true(waited, $sformatf("scenario not reached: atomic taken %0b, slot freed %0b, %0d reserved writes out",
+                                  ops[atomic].accepted, ops[holders[free_slot]].done,
+                                  line_reserved.exists(line) ? line_reserved[line] : 0));
+    sent = atomic_flit_cycle(ops[atomic].req.operand);
+    expect_true(sent == Never, $sformatf("atomic sent at %0d while the reserved write of its line was unacknowledged",
+                                         sent));
+
+    // Let the acknowledgment through
+    hold_line[line] = 0;
+    deadline = cycle + 300;
+    while (cycle < deadline && !ops[atomic].done) @(posedge clk);
+    if (!ops[atomic].done) begin
+      fail("watchdog: atomic not answered 300 cycles after the write acknowledgment");
+      return;
+    end
+    ack_cycle = Never;
+    foreach (answer_log[i]) begin
+      if (answer_log[i].kind == RZ_XRSP_WRITE_ACK && answer_log[i].bank == bank && answer_log[i].id == write_id &&
+          answer_log[i].cycle >= write_cycle && answer_log[i].cycle < ack_cycle) begin
+        ack_cycle = answer_log[i].cycle;
+      end
+    end
+    sent = atomic_flit_cycle(ops[atomic].req.operand);
+    expect_true(ack_cycle != Never, "write acknowledgment not found in the answer log");
+    expect_true(sent != Never && sent > ack_cycle,
+                $sformatf("atomic flit at %0d, write acknowledgment delivered at %0d", sent, ack_cycle));
+    expect_true(ops[atomic].data[63:0] == stored,
+                $sformatf("atomic returned %0h, the store before it wrote %0h", ops[atomic].data[63:0], stored));
+    expect_true(word_read(line << 6, 1) == stored + ops[atomic].req.operand, "atomic's sum missing from memory");
+    $display("INFO atomic_behind_reserved: write %0d, atomic taken %0d, slot freed %0d, acknowledgment %0d, flit %0d",
+             write_cycle, ops[atomic].issue_time, ops[holders[free_slot]].answer_time, ack_cycle, sent);
+
+    for (int s = 0; s < int'(SyncSlots); s++) hold_line[held[s]] = 0;
+    wait fork;
+    while (command_out[bank]) @(posedge clk);
   endtask
 
   task automatic test_flash_fill();
@@ -2060,6 +2198,7 @@ module tb_l1;
           "dr9":              test_dr9();
           "lane_behind":      test_lane_behind();
           "sync_slots":       test_sync_slots();
+          "atomic_behind_reserved": test_atomic_behind_reserved();
           "flash_fill":       test_flash_fill();
           "flush":            test_flush();
           "wcb_full":         test_wcb_full();
