@@ -548,3 +548,66 @@ timing of ``rst_ni``, short pulses and power-up.
        the control block, and the two done inputs enter its maintenance
        state flops before anything reaches the APB response.
      - ``evt_counters`` and ``evt_wrap`` (top), ``make test-ctrl``
+
+Findings of the L1 timing review
+--------------------------------
+
+The L1 was restructured to shorten its paths at 400 MHz without changing
+what it does at its ports in any cycle. Bank queues write a staged entry
+before the pick is known, the WCB send is selected by the one-hot grant, the
+miss table learns of a send a cycle after the pick, a miss entry's flags are
+written into the first free entry in every cycle and a picked waiting
+entry's bank-wait bits and hazard while it is picked, both registered WCB
+pick candidates are compared with the select after the compares, and a fill
+record carries its set. The change was read after its RTL by a reviewer who
+had not seen it. The reviewer read every reader of the moved state and ran
+the L1 unit tests of both trees side by side with a monitor of every port,
+102 runs at the first integrated tree and 15 at the second, whose port
+traces matched cycle for cycle. No finding was a bug.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The miss table's ``sent`` bit is now set a cycle later, which shortens
+       the window in which the lane assertion sees a request as in flight,
+       and nothing checked that a fill never finds its entry unsent.
+     - low
+     - The lane assertion's comment gives the cycle from which an entry
+       counts as sent, and ``fill_sent_a`` in the miss table fails any fill
+       of an entry whose send is not recorded.
+     - every L1 unit and top-level test with assertions on
+   * - T2
+     - Two new assertions in the issue stage only restated the register
+       that makes the delayed miss send.
+     - low
+     - Both were removed; ``miss_send_flit_a`` checks that the flit follows
+       the send with the same id.
+     - every L1 unit and top-level test with assertions on
+   * - T3
+     - A waiting atomic handed to its bank queue while a reserved-lane
+       write of its line is unacknowledged never occurred in any test, and
+       that is the hazard logic the change rewrote.
+     - medium
+     - A directed test holds every sync slot and the write's acknowledgment,
+       frees a slot, and fails unless the atomic's flit comes after the
+       acknowledgment. It fails on a copy whose miss table drops the pick's
+       hazard. A copy whose sequencer drops the hazard of the WCB line that
+       the atomic closes still passes, because no line of the atomic's
+       address is open in the test.
+     - ``atomic_behind_reserved`` (L1 unit, all three builds). The case of
+       an open line closed with the atomic is open
+   * - T4
+     - Style: the new queue module began with a five-line summary, two
+       paragraphs of the microarchitecture were not rewrapped, and mutant
+       M027's line number was stale.
+     - low
+     - The header is one line and its rule sits beside the storage, the
+       paragraphs are rewrapped and M027 points at its line.
+     - ``make mutants`` (M027 is waived and not run)
