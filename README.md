@@ -290,6 +290,11 @@ has not been shown on this netlist.
   column was -79.0 ps and the bank -2,306 ps before the last round of
   fixes, and `doc/synthesis.rst` gives the paths left. Hold is not checked
   by `make synth`.
+- No test reaches a waiting atomic that closes an open WCB line of its own
+  address while a reserved-lane write of that line is unacknowledged. The
+  L1 test `atomic_behind_reserved` covers the atomic's own hazard, but a
+  copy of the sequencer that drops the hazard of the line it closes still
+  passes it.
 - Five small parts pass `make pnr` under the four-way criterion, and no
   unit or large part has. The netlist checks passed
   on a netlist of the RTL before the L1 and the bank were retimed, and the
