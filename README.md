@@ -130,7 +130,7 @@ CI, and the reference model's search figure from a run of
 | Promotion protocol, message model, with credits at lane depths 1 and 2 | passes | 2,383,040 states at depth 1 and 1,538,416 at depth 2, in two runs each | `make model` |
 | Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
-| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 28 minutes (1,678 s), 598 passed, 0 failed, with two other test builds running on the machine, about 12,300 s of CPU and at most 17.4 GB in use on the machine; the last run with nothing else running took 16 minutes (984 s) and about 6,900 s of CPU (build 3,636 s, tests 1,622 s, mutants 1,007 s, elab 275 s, formal 228 s, lint 169 s), with at most 21.2 GB in use, in the build stage | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 28 minutes (1,678 s), 598 passed, 0 failed, with two other test builds running on the machine; about 12,300 s of CPU (build 6,774 s, tests 2,620 s, mutants 1,629 s, elab 623 s, formal 423 s, lint 233 s); at most 17.4 GB in use on the machine, in the build stage | `bash .ci/run` |
 
 ## Using it
 
@@ -271,13 +271,14 @@ has not been shown on this netlist.
 
 - `bash .ci/run` took 984 s on 8 cores and about 6,900 s of CPU with
   nothing else running, so a 2-core machine would need about an hour (an
-  estimate from the CPU time, not a run). The last run, beside two other
-  test builds, took 1,678 s and about 12,300 s of CPU, which on 2 cores
-  would come near the two-hour limit. The machine had up to 21.2 GB in
-  use in the build stage, where the 16x8 Verilation runs beside lint, elab
-  and the unit builds, which leaves little room on a machine of 24 GiB. The CPU time of earlier
-  runs (about 13,000 s) was measured on a machine shared with synthesis and
-  layout, and the cause of the difference was not looked into.
+  estimate from the CPU time, not a run). The CPU time of the run in the
+  results table, made beside two other test builds, would bring a 2-core
+  machine near the two-hour limit. The run with nothing else running
+  had up to 21.2 GB in use in the build stage, where the 16x8 Verilation
+  runs beside lint, elab and the unit builds, which leaves little room on a
+  machine of 24 GiB. The CPU time of earlier runs (about 13,000 s) was
+  measured on a machine shared with synthesis and layout, and the cause of
+  the difference was not looked into.
 - Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port`, `rz_l1` and the
   crossbar's CU row and glue, with placement wires and port budgets. The
   L1 meets only after `repair_timing`: after `repair_design` it is at
