@@ -6,8 +6,9 @@
 // goes round-robin over the CUs. A head stays in its FIFO until the bank
 // commits it, and its (CU, lane) is skipped while it is offered or in the
 // bank. The commit pops the head, and its crosspoint sends the CU a credit
-// pulse in the next cycle. The buffers drop the cu field, and the reserved
-// FIFO keeps only what a drain line or drain-done carries.
+// pulse in the next cycle. Each pick is registered a cycle ahead. The
+// buffers drop the cu field, and the reserved FIFO keeps only what a drain
+// line or drain-done carries.
 module rz_xbar_req_bank
   import rz_pkg::*;
 #(
@@ -140,12 +141,14 @@ module rz_xbar_req_bank
   logic      [NumCu-1:0] commit_reserved;
   logic      [NumCu-1:0] head_normal_valid;
   logic      [NumCu-1:0] head_reserved_valid;
-  normal_t               push_normal_flit    [NumCu];
-  reserved_t             push_reserved_flit  [NumCu];
-  normal_t               normal_slot         [NumCu];
-  reserved_t             reserved_slot       [NumCu];
-  xreq_t                 head_normal         [NumCu];
-  xreq_t                 head_reserved       [NumCu];
+  logic      [NumCu-1:0] head_normal_valid_next;
+  logic      [NumCu-1:0] head_reserved_valid_next;
+  normal_t               push_normal_flit         [NumCu];
+  reserved_t             push_reserved_flit       [NumCu];
+  normal_t               normal_slot              [NumCu];
+  reserved_t             reserved_slot            [NumCu];
+  xreq_t                 head_normal              [NumCu];
+  xreq_t                 head_reserved            [NumCu];
 
   for (genvar cu = 0; cu < NumCu; cu++) begin : g_cu
     assign push_normal_flit[cu]   = pack_normal(push_flit_i[cu]);
@@ -157,20 +160,22 @@ module rz_xbar_req_bank
         .Depth        (Depth),
         .ReservedDepth(XreqReservedDepth)
     ) u_xpoint (
-        .clk_i                (clk_i),
-        .rst_ni               (rst_ni),
-        .push_normal_i        (push_normal[cu]),
-        .push_reserved_i      (push_reserved[cu]),
-        .push_normal_flit_i   (push_normal_flit[cu]),
-        .push_reserved_flit_i (push_reserved_flit[cu]),
-        .head_normal_valid_o  (head_normal_valid[cu]),
-        .head_reserved_valid_o(head_reserved_valid[cu]),
-        .head_normal_o        (normal_slot[cu]),
-        .head_reserved_o      (reserved_slot[cu]),
-        .pop_normal_i         (commit_normal[cu]),
-        .pop_reserved_i       (commit_reserved[cu]),
-        .credit_normal_o      (credit_normal_o[cu]),
-        .credit_reserved_o    (credit_reserved_o[cu])
+        .clk_i                     (clk_i),
+        .rst_ni                    (rst_ni),
+        .push_normal_i             (push_normal[cu]),
+        .push_reserved_i           (push_reserved[cu]),
+        .push_normal_flit_i        (push_normal_flit[cu]),
+        .push_reserved_flit_i      (push_reserved_flit[cu]),
+        .head_normal_valid_o       (head_normal_valid[cu]),
+        .head_reserved_valid_o     (head_reserved_valid[cu]),
+        .head_normal_valid_next_o  (head_normal_valid_next[cu]),
+        .head_reserved_valid_next_o(head_reserved_valid_next[cu]),
+        .head_normal_o             (normal_slot[cu]),
+        .head_reserved_o           (reserved_slot[cu]),
+        .pop_normal_i              (commit_normal[cu]),
+        .pop_reserved_i            (commit_reserved[cu]),
+        .credit_normal_o           (credit_normal_o[cu]),
+        .credit_reserved_o         (credit_reserved_o[cu])
     );
 
     assign head_normal[cu]   = unpack_normal(normal_slot[cu]);
@@ -195,53 +200,48 @@ module rz_xbar_req_bank
   assign commit_normal   = done_retry_i ? '0 : done_normal;
   assign commit_reserved = done_retry_i ? '0 : done_reserved;
 
+  // Round-robin pick, as rz_rr_arb makes it: the lowest request at or above
+  // the one-hot pointer, else the lowest request
+  function automatic logic [NumCu-1:0] round_robin(logic [NumCu-1:0] request,
+                                                   logic [NumCu-1:0] pointer);
+    logic [NumCu-1:0] above;
+    above = request & ~(pointer - 1'b1);
+    if (above != '0) return above & (~above + 1'b1);
+    return request & (~request + 1'b1);
+  endfunction
+
+  // One past the winner
+  function automatic logic [NumCu-1:0] rotate(logic [NumCu-1:0] pick);
+    return (pick << 1) | (pick >> (NumCu - 1));
+  endfunction
+
+  function automatic logic [CuW-1:0] index(logic [NumCu-1:0] pick);
+    logic [CuW-1:0] found;
+    found = '0;
+    for (int unsigned cu = 0; cu < NumCu; cu++) begin
+      if (pick[cu]) found = CuW'(cu);
+    end
+    return found;
+  endfunction
+
   // Arbitration
   logic [NumCu-1:0] busy_normal_q;
   logic [NumCu-1:0] busy_reserved_q;
-  logic [NumCu-1:0] eligible_normal;
-  logic [NumCu-1:0] eligible_reserved;
-  logic [NumCu-1:0] grant_normal;
-  logic [NumCu-1:0] grant_reserved;
-  logic [  CuW-1:0] grant_normal_idx;
-  logic [  CuW-1:0] grant_reserved_idx;
-  logic             any_normal;
-  logic             any_reserved;
+  logic [NumCu-1:0] pointer_normal_q;
+  logic [NumCu-1:0] pointer_reserved_q;
+  logic [NumCu-1:0] grant_normal_q;
+  logic [NumCu-1:0] grant_reserved_q;
+  logic             any_normal_q;
+  logic             any_reserved_q;
   logic             offer_free;
   logic             load;
   logic             load_reserved;
   logic             load_normal;
 
-  assign eligible_normal   = head_normal_valid & ~busy_normal_q;
-  assign eligible_reserved = head_reserved_valid & ~busy_reserved_q;
-
-  assign offer_free        = !req_valid_o || req_ready_i;
-  assign load              = offer_free && (any_normal || any_reserved);
-  assign load_reserved     = offer_free && any_reserved;
-  assign load_normal       = offer_free && any_normal && !any_reserved;
-
-  rz_rr_arb #(
-      .N(NumCu)
-  ) u_arb_reserved (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (eligible_reserved),
-      .advance_i    (load_reserved),
-      .grant_o      (grant_reserved),
-      .grant_idx_o  (grant_reserved_idx),
-      .grant_valid_o(any_reserved)
-  );
-
-  rz_rr_arb #(
-      .N(NumCu)
-  ) u_arb_normal (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (eligible_normal),
-      .advance_i    (load_normal),
-      .grant_o      (grant_normal),
-      .grant_idx_o  (grant_normal_idx),
-      .grant_valid_o(any_normal)
-  );
+  assign offer_free    = !req_valid_o || req_ready_i;
+  assign load          = offer_free && (any_normal_q || any_reserved_q);
+  assign load_reserved = offer_free && any_reserved_q;
+  assign load_normal   = offer_free && any_normal_q && !any_reserved_q;
 
   // Head select, one-hot over both lanes
   logic  [FlitW-1:0] selected_bits;
@@ -250,27 +250,54 @@ module rz_xbar_req_bank
   always_comb begin
     selected_bits = '0;
     for (int unsigned cu = 0; cu < NumCu; cu++) begin
-      selected_bits |= {FlitW{grant_reserved[cu]}} & head_reserved[cu];
-      selected_bits |= {FlitW{grant_normal[cu] && !any_reserved}} & head_normal[cu];
+      selected_bits |= {FlitW{grant_reserved_q[cu]}} & head_reserved[cu];
+      selected_bits |= {FlitW{grant_normal_q[cu] && !any_reserved_q}} & head_normal[cu];
     end
     selected    = xreq_t'(selected_bits);
-    selected.cu = CuIdW'(any_reserved ? grant_reserved_idx : grant_normal_idx);
+    selected.cu = CuIdW'(any_reserved_q ? index(grant_reserved_q) : index(grant_normal_q));
   end
 
-  // Busy marks
+  // Next picks. The 16-way pick and the 619-bit select do not fit into one
+  // cycle together, so we register the grants. Each cycle they are computed
+  // from the values the head valid bits, busy bits and pointers take at the
+  // next edge, which keeps the order of a pick made in the cycle of the load.
   logic [NumCu-1:0] loaded_normal;
   logic [NumCu-1:0] loaded_reserved;
+  logic [NumCu-1:0] busy_normal_d;
+  logic [NumCu-1:0] busy_reserved_d;
+  logic [NumCu-1:0] pointer_normal_d;
+  logic [NumCu-1:0] pointer_reserved_d;
+  logic [NumCu-1:0] eligible_normal_d;
+  logic [NumCu-1:0] eligible_reserved_d;
 
-  assign loaded_normal   = load_normal ? grant_normal : '0;
-  assign loaded_reserved = load_reserved ? grant_reserved : '0;
+  assign loaded_normal       = load_normal ? grant_normal_q : '0;
+  assign loaded_reserved     = load_reserved ? grant_reserved_q : '0;
+  assign busy_normal_d       = (busy_normal_q | loaded_normal) & ~done_normal;
+  assign busy_reserved_d     = (busy_reserved_q | loaded_reserved) & ~done_reserved;
+  assign pointer_normal_d    = load_normal ? rotate(grant_normal_q) : pointer_normal_q;
+  assign pointer_reserved_d  = load_reserved ? rotate(grant_reserved_q) : pointer_reserved_q;
+  assign eligible_normal_d   = head_normal_valid_next & ~busy_normal_d;
+  assign eligible_reserved_d = head_reserved_valid_next & ~busy_reserved_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_normal_q   <= '0;
-      busy_reserved_q <= '0;
+      busy_normal_q      <= '0;
+      busy_reserved_q    <= '0;
+      pointer_normal_q   <= NumCu'(1);
+      pointer_reserved_q <= NumCu'(1);
+      grant_normal_q     <= '0;
+      grant_reserved_q   <= '0;
+      any_normal_q       <= 1'b0;
+      any_reserved_q     <= 1'b0;
     end else begin
-      busy_normal_q   <= (busy_normal_q | loaded_normal) & ~done_normal;
-      busy_reserved_q <= (busy_reserved_q | loaded_reserved) & ~done_reserved;
+      busy_normal_q      <= busy_normal_d;
+      busy_reserved_q    <= busy_reserved_d;
+      pointer_normal_q   <= pointer_normal_d;
+      pointer_reserved_q <= pointer_reserved_d;
+      grant_normal_q     <= round_robin(eligible_normal_d, pointer_normal_d);
+      grant_reserved_q   <= round_robin(eligible_reserved_d, pointer_reserved_d);
+      any_normal_q       <= (eligible_normal_d != '0);
+      any_reserved_q     <= (eligible_reserved_d != '0);
     end
   end
 
@@ -285,7 +312,7 @@ module rz_xbar_req_bank
       offer_lane_q  <= RZ_LANE_NORMAL;
     end else if (offer_free) begin
       offer_valid_q <= load;
-      offer_lane_q  <= any_reserved ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
+      offer_lane_q  <= any_reserved_q ? RZ_LANE_RESERVED : RZ_LANE_NORMAL;
     end
   end
 
@@ -300,6 +327,12 @@ module rz_xbar_req_bank
 `ifndef SYNTHESIS
   logic [NumCu-1:0] offered_normal;
   logic [NumCu-1:0] offered_reserved;
+  logic [NumCu-1:0] eligible_normal;
+  logic [NumCu-1:0] eligible_reserved;
+
+  // Heads that the registered picks must have chosen from
+  assign eligible_normal   = head_normal_valid & ~busy_normal_q;
+  assign eligible_reserved = head_reserved_valid & ~busy_reserved_q;
 
   always_comb begin
     offered_normal   = '0;
@@ -353,6 +386,23 @@ module rz_xbar_req_bank
   ) && $stable(
       req_lane_o
   ));
+  grant_normal_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_normal_q == round_robin(
+      eligible_normal, pointer_normal_q
+  ));
+  grant_reserved_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_reserved_q == round_robin(
+      eligible_reserved, pointer_reserved_q
+  ));
+  any_normal_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_normal_q == (eligible_normal != '0));
+  any_reserved_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      any_reserved_q == (eligible_reserved != '0));
+  pointer_normal_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(pointer_normal_q));
+  pointer_reserved_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(pointer_reserved_q));
   offer_low_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |-> !req_valid_o);
 `endif

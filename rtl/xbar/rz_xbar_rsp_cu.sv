@@ -100,9 +100,12 @@ module rz_xbar_rsp_cu
   xrsp_t                  head_reserved       [NumBanks];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    // A drain command is rebuilt at the head, so the empty slot goes unread
+    // A drain command is rebuilt at the head, so the empty slot goes unread.
+    // The row picks in the cycle it pops and reads no next head valid.
     /* verilator lint_off UNUSEDSIGNAL */
     logic reserved_slot;
+    logic normal_valid_next;
+    logic reserved_valid_next;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign push_normal_flit[bank] = pack_normal(push_flit_i[bank]);
@@ -114,20 +117,22 @@ module rz_xbar_rsp_cu
         .ReservedDepth  (1),
         .ReservedPayload(1'b0)
     ) u_xpoint (
-        .clk_i                (clk_i),
-        .rst_ni               (rst_ni),
-        .push_normal_i        (push_normal[bank]),
-        .push_reserved_i      (push_reserved[bank]),
-        .push_normal_flit_i   (push_normal_flit[bank]),
-        .push_reserved_flit_i (1'b0),
-        .head_normal_valid_o  (head_normal_valid[bank]),
-        .head_reserved_valid_o(head_reserved_valid[bank]),
-        .head_normal_o        (normal_slot[bank]),
-        .head_reserved_o      (reserved_slot),
-        .pop_normal_i         (pop_normal[bank]),
-        .pop_reserved_i       (pop_reserved[bank]),
-        .credit_normal_o      (credit_normal_o[bank]),
-        .credit_reserved_o    (credit_reserved_o[bank])
+        .clk_i                     (clk_i),
+        .rst_ni                    (rst_ni),
+        .push_normal_i             (push_normal[bank]),
+        .push_reserved_i           (push_reserved[bank]),
+        .push_normal_flit_i        (push_normal_flit[bank]),
+        .push_reserved_flit_i      (1'b0),
+        .head_normal_valid_o       (head_normal_valid[bank]),
+        .head_reserved_valid_o     (head_reserved_valid[bank]),
+        .head_normal_valid_next_o  (normal_valid_next),
+        .head_reserved_valid_next_o(reserved_valid_next),
+        .head_normal_o             (normal_slot[bank]),
+        .head_reserved_o           (reserved_slot),
+        .pop_normal_i              (pop_normal[bank]),
+        .pop_reserved_i            (pop_reserved[bank]),
+        .credit_normal_o           (credit_normal_o[bank]),
+        .credit_reserved_o         (credit_reserved_o[bank])
     );
 
     assign head_normal[bank]   = unpack_normal(normal_slot[bank]);

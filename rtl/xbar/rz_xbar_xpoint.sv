@@ -27,6 +27,8 @@ module rz_xbar_xpoint #(
     // Heads
     output logic      head_normal_valid_o,
     output logic      head_reserved_valid_o,
+    output logic      head_normal_valid_next_o,
+    output logic      head_reserved_valid_next_o,
     output normal_t   head_normal_o,
     output reserved_t head_reserved_o,
     input  logic      pop_normal_i,
@@ -45,15 +47,16 @@ module rz_xbar_xpoint #(
       .data_t(normal_t),
       .Depth (Depth)
   ) u_normal (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push_normal_i),
-      .room_o      (normal_room),
-      .push_data_i (push_normal_flit_i),
-      .head_valid_o(head_normal_valid_o),
-      .pop_i       (pop_normal_i),
-      .head_o      (head_normal_o),
-      .count_o     (level_normal)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (push_normal_i),
+      .room_o           (normal_room),
+      .push_data_i      (push_normal_flit_i),
+      .head_valid_o     (head_normal_valid_o),
+      .head_valid_next_o(head_normal_valid_next_o),
+      .pop_i            (pop_normal_i),
+      .head_o           (head_normal_o),
+      .count_o          (level_normal)
   );
 
   // Reserved lane
@@ -65,15 +68,16 @@ module rz_xbar_xpoint #(
         .data_t(reserved_t),
         .Depth (ReservedDepth)
     ) u_reserved (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_i      (push_reserved_i),
-        .room_o      (reserved_room),
-        .push_data_i (push_reserved_flit_i),
-        .head_valid_o(head_reserved_valid_o),
-        .pop_i       (pop_reserved_i),
-        .head_o      (head_reserved_o),
-        .count_o     (level_reserved)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .push_i           (push_reserved_i),
+        .room_o           (reserved_room),
+        .push_data_i      (push_reserved_flit_i),
+        .head_valid_o     (head_reserved_valid_o),
+        .head_valid_next_o(head_reserved_valid_next_o),
+        .pop_i            (pop_reserved_i),
+        .head_o           (head_reserved_o),
+        .count_o          (level_reserved)
     );
   end else begin : g_reserved_bare
     logic [ReservedLevelW-1:0] count_q;
@@ -96,10 +100,11 @@ module rz_xbar_xpoint #(
       end
     end
 
-    assign reserved_room         = (count_q != ReservedLevelW'(ReservedDepth));
-    assign head_reserved_valid_o = nonempty_q;
-    assign head_reserved_o       = '0;
-    assign level_reserved        = count_q;
+    assign reserved_room              = (count_q != ReservedLevelW'(ReservedDepth));
+    assign head_reserved_valid_o      = nonempty_q;
+    assign head_reserved_valid_next_o = (count_d != '0);
+    assign head_reserved_o            = '0;
+    assign level_reserved             = count_q;
   end
 
   // Credit pulses
