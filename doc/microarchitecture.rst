@@ -565,7 +565,7 @@ is only a valid bit, because a drain command carries nothing but its kind.
 Assertions at every push check that the slot keeps every field the sender
 set. The table counts payload bits only. Valid bits, FIFO pointers, the
 pulse flops, the offer registers and the output registers come on top, and
-the whole crossbar holds 323,112 flops at 16x8 (counted with Yosys ``stat``
+the whole crossbar holds 323,384 flops at 16x8 (counted with Yosys ``stat``
 on one bank column and one CU row).
 
 .. list-table::
@@ -621,9 +621,9 @@ A column gets its own mask bits rather than the whole mask and an index
 input. In the column's own timing run the index would not be a constant, so
 picking bit b there would put an eight-way multiplexer on the push path and
 eight times as many wires on the column's pins. The inputs are driven from flops
-of the L1s and the banks, so the decode and the valid bits of the FIFO
-entries in a part are the only logic behind them, and a part gets the
-crossbar's whole share of the cycle for both. No path runs from an input of the crossbar to an output in
+of the L1s and the banks, so the decode, the valid bits of the FIFO entries
+and, in a column, the next pick are the only logic behind them, and a part
+gets the crossbar's whole share of the cycle for these. No path runs from an input of the crossbar to an output in
 one cycle (checked with Yosys on the 2x1 and 4x2 builds, by following every
 output back through gates to the flops).
 
@@ -640,7 +640,8 @@ output back through gates to the flops).
        column (bit c is bit b of CU c's mask), ``push_cu_i`` of a row
      - glue to part
      - wire from the crossbar's input, into the send decode and the valid
-       bits and pointers of the crosspoint FIFOs
+       bits and pointers of the crosspoint FIFOs, and in a column on to its
+       pick registers
    * - ``push_flit_i`` of both parts
      - glue to part
      - wire from the crossbar's input, into the crosspoint storage
@@ -657,6 +658,25 @@ output back through gates to the flops).
    * - ``credit_normal_o``, ``credit_reserved_o`` of both parts
      - part to glue
      - pulse flops of the crosspoints
+
+A column's two arbiters pick a cycle ahead. A round-robin pick over 16 CUs
+followed by the 619-bit select of the winning head did not fit into one
+cycle with the wires of a placed column, so each arbiter's grant is a
+register. In every cycle we compute the grant from the values that the head
+valid bits, the busy bits and the pointer will hold after the next edge,
+and each crosspoint FIFO gives its next head valid (``head_valid_next_o``)
+for this. The offer register then selects its flit with the registered
+grant, which is the pick an arbiter would make on the registered state in
+the cycle of the load, so the order at the ports does not change. For
+example, when CU 3's normal head is loaded into the offer register, CU 3 is
+marked busy and the pointer moves past it at the same edge, and the grant
+registered at that edge already skips CU 3. Assertions check in every cycle
+that each registered grant matches a pick made on the current state
+(``grant_normal_current_a`` and ``grant_reserved_current_a``). The senders'
+valids and the bank's done and ready now reach the grant registers through
+the pick, which still fits their share of the cycle (see Synthesis and
+timing). A row picks in the cycle it pops, as before, and leaves the next
+head valid unread.
 
 Credit loop and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -155,10 +155,10 @@ index input is a false path in the row's run and carries no timing in the
 black box. A column has no index, because its select bits already name its
 senders.
 
-A column is the largest of the three runs, about 141,000 cells from Yosys
-and 163,000 instances once buffered. OpenROAD places and times it at the
-full 16 CUs in 14 to 44 minutes with 1.3 GB, depending on the load of the
-machine, so no column is timed at a smaller configuration.
+A column is the largest of the three runs, about 137,000 cells from Yosys
+and 159,000 instances once buffered. OpenROAD places and times it at the
+full 16 CUs in 14 to 44 minutes with up to 1.3 GB, depending on the load of
+the machine, so no column is timed at a smaller configuration.
 
 The wires from the crossbar's ports through the glue to the part pins are
 timed in no run. In a placed crossbar a sender's valid and lane reach all
@@ -374,12 +374,12 @@ Results
 -------
 
 The figures below come from ``make synth``, and ``syn/report.sh`` prints
-them from the reports in ``build/syn/<unit>``. The control block and the
-crossbar were run on the RTL in which the L1 sends a fence to several banks
-in one flit, the crossbar takes a bank mask with every request and the
-control block has its own reset, one unit at a time
-(``make synth SYN_UNITS=rz_ctrl``, then ``rz_xbar``). The L1 was run last,
-on its current RTL (``make synth SYN_UNITS=rz_l1``). The
+them from the reports in ``build/syn/<unit>``. The control block was run
+on the RTL in which the L1 sends a fence to several banks in one flit and
+the control block has its own reset (``make synth SYN_UNITS=rz_ctrl``).
+The L1 was run on its current RTL (``make synth SYN_UNITS=rz_l1``), and the
+crossbar last, on the RTL whose bank columns register their picks
+(``make synth SYN_UNITS=rz_xbar``). The
 memory port was run once its registered boundary was merged and the bank
 once all five units had theirs, and those rows are kept from those runs
 (see the bank's paragraph below for its RTL). The cells are the instances
@@ -434,30 +434,30 @@ of the run's OpenROAD process.
      - 0
      - 0
      - 1.0
-     - 2
+     - 4
      - none
    * - ``rz_xbar_rsp_cu``
      - ``make synth SYN_UNITS=rz_xbar``
-     - 23,563
-     - 3,640
-     - +248.5
-     - +248.5
+     - 23,560
+     - 3,639
+     - +281.9
+     - +281.9
      - 0
      - 0
      - 0.4
-     - 1
-     - ``g_bank[1].u_xpoint/u_normal/nonempty_q`` to ``rsp_q``
+     - 3
+     - ``g_bank[0].u_xpoint/u_normal/nonempty_q`` to ``rsp_q``
    * - ``rz_xbar_req_bank``
      - ``make synth SYN_UNITS=rz_xbar``
-     - 162,724
-     - 24,327
-     - -1,322.5
-     - -8.4
-     - -23.0
-     - 4
-     - 1.3
-     - 14
-     - ``g_cu[2].u_xpoint/u_normal/nonempty_q`` to ``offer_q``
+     - 158,634
+     - 23,598
+     - +99.1
+     - +99.1
+     - 0
+     - 0
+     - 1.2
+     - 28
+     - ``req_ready_i`` to ``offer_q``
    * - ``rz_l1``
      - ``make synth SYN_UNITS=rz_l1``
      - 245,008
@@ -507,8 +507,8 @@ Yosys maps the units to these cells, each part counted once per instance:
      - 223,605
    * - ``rz_xbar``
      - 88
-     - ``rz_xbar_req_bank`` 8 x 140,996, ``rz_xbar_rsp_cu`` 16 x 17,593
-     - 1,409,544
+     - ``rz_xbar_req_bank`` 8 x 137,385, ``rz_xbar_rsp_cu`` 16 x 17,601
+     - 1,380,784
    * - ``rz_l2_bank``
      - 6,813
      - ``rz_scope_detector`` 84,046, ``rz_l2_mshr`` 47,952, ``rz_l2_tags``
@@ -530,17 +530,23 @@ reaches the clear pins with +687.3 ps through 5 cells.
 The crossbar's glue is now only wires and tie cells (the 88 Yosys cells are
 the 64 tie cells of the rows' indices and the 24 black boxes), so its run
 finds no timed path at all, and its instances are the port buffers. The row
-meets its budget by 248.5 ps without ``repair_timing``. With the crosspoint
-FIFO (``rz_xbar_fifo``) a push only sets a valid bit, and with a select bit
-per CU in place of the bank compare the column's push ports meet their
-budget by 1,195.3 ps (``push_lane_i``), 1,195.6 ps (``push_select_i``) and
-1,196.2 ps (``push_valid_i``), each through 6 cells. The column misses by
-8.4 ps after ``repair_timing``, on 4 endpoints and -23.0 ps in total, on a
-path between its own flops: from a normal FIFO's registered head valid
-through the round-robin pick of 16 CUs and the 619-bit flit select into the
-offer register. The push decode is not on that path. The same flow gave
--9.6 ps on 6 endpoints there with the bank field and its compare, and before
-the FIFO change -58.0 ps on the push path and -13.0 ps on this one.
+meets its budget by 281.9 ps without ``repair_timing``. The column meets
+400 MHz by 99.1 ps, already after ``repair_design``, and its worst path is
+a port path, from the bank's ready (``req_ready_i``) through the buffer tree
+of the offer register's load enables. Before its picks were registered
+the column was at -1,322.5 ps after ``repair_design`` and missed by 8.4 ps
+after ``repair_timing``, on 4 endpoints and -23.0 ps in total, from a
+normal FIFO's registered head valid through the round-robin pick of 16 CUs
+and the 619-bit flit select into the offer register. Each arbiter's grant
+is now a register, loaded from the next state of the head valid bits, busy
+bits and pointer (see Crossbar in the microarchitecture), so the select
+starts at flops and the pick moves onto the paths from the column's inputs.
+The push ports then meet their budget by 619.7 ps (``push_select_i``),
+621.1 ps (``push_valid_i``) and 621.4 ps (``push_lane_i``), and the done
+ports by 485.8 ps (``done_cu_i``) to 563.4 ps (``done_retry_i``), each
+through 16 to 19 cells into a grant register. The same flow gave -9.6 ps on
+6 endpoints on the old path with the bank field and its compare, and before
+the FIFO change -58.0 ps on the push path and -13.0 ps on the pick path.
 
 The L1 meets 400 MHz with +0.6 ps after ``repair_timing`` and no failing
 endpoint, and every port group is inside its budget. After
@@ -737,7 +743,7 @@ of every flop port of the runs above.
      - logic facing flop
      - -58.0, +75.6 and +29.1 before the crosspoint FIFO, +941.4, +1,092.2
        and +1,084.2 with it, +1,196.2, +1,195.6 and +1,195.3 with the
-       select bits
+       select bits, +621.1, +619.7 and +621.4 with the registered picks
      - before the crosspoint FIFO, ``push_valid_i[11]`` to
        ``g_cu[11].u_xpoint/g_reserved_payload.u_reserved/storage_q[1]``,
        26 cells
@@ -759,14 +765,15 @@ meet their budgets. The tightest are the control block's ``apb_req_i`` at
 ``xrsp_valid_o`` at +93.2 ps after ``repair_design``. The bank's ``rst_ni``
 reaches only the registered copies of the reset now, at +899.4 ps. The
 crossbar row's and column's port groups all meet their budgets, the
-column's tightest being ``req_o`` at +142.0 ps. The column's
-``push_flit_i`` (flop facing flop) meets by 557.7 ps through 8 cells, more
-than a flop side shows. Its worst path runs from CU 1's ``kind[2]`` through
-the AND3 that packs the reserved slot's ``done`` bit (the compare with
-``RZ_XREQ_DRAIN_DONE``) to that slot's hold mux, so a few flit bits do pass
-a gate before their flop. The port keeps its class. Classed as logic, it
-would leave the L1's ``xreq_o`` 25% of the cycle, which the L1 would still
-meet with about 219 ps to spare (718.6 ps at its 45% now).
+column's tightest being ``req_ready_i`` at +99.1 ps and ``req_o`` at
++163.9 ps. The column's ``push_flit_i`` (flop facing flop) meets by
+603.9 ps through 5 cells. A few flit bits pass a gate before their flop,
+such as the AND3 that packs the reserved slot's ``done`` bit (the compare
+with ``RZ_XREQ_DRAIN_DONE``), and in the run before the registered picks
+that gate put the port's worst path at 557.7 ps through 8 cells. The port
+keeps its class. Classed as logic, it would leave the L1's ``xreq_o`` 25%
+of the cycle, which the L1 would still meet with about 219 ps to spare
+(718.6 ps at its 45% now).
 
 Earlier timing fixes
 --------------------
@@ -797,8 +804,7 @@ The bank misses by 1.9 ns inside its own logic after ``repair_design``,
 and its ``repair_timing`` has not finished. The paths left are the line state write of D's decision into the 64 sets of the
 tags, which can move to M behind a bypass of the lookup and the walk
 engine's read, the detector's own logic from ``d_perform_i``, and the
-decision itself. The crossbar's bank column misses by 8.4 ps from a FIFO's
-head valid through the arbiters to the offer register. The L1 meets only
+decision itself. The L1 meets only
 after ``repair_timing``, and the paths it leaves after ``repair_design``
 are listed with its results above.
 

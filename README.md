@@ -123,7 +123,7 @@ CI, and the reference model's search figure from a run of
 | Flush and invalidate-all under random traffic, 2x1 and 4x2 | reported only | up to 1,835 and 3,459 cycles | `make test-top`, test `maint_traffic` |
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8, one-entry normal lane | one | 1.000 | `make test-xbar`, test `throughput` |
-| Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 307,200 with one normal and two reserved request entries per pair, against 448,896 with full flits and two entries in each lane | counted from the RTL, and checked with Yosys `stat` on one bank column and one CU row (323,240 flops in all) |
+| Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 307,200 with one normal and two reserved request entries per pair, against 448,896 with full flits and two entries in each lane | counted from the RTL, and checked with Yosys `stat` on one bank column and one CU row (323,384 flops in all) |
 | RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,923 of 2,928 lines and 1,129 of 1,134 branches in all from 339 test runs, every module at 100% but `rz_l1_issue` (99.0% of lines, 96.4% of branches), `rz_l1_miss` (99.3% of lines, 98.7% of branches) and `rz_l1_wcb` (98.2% of lines, 95.8% of branches), with the exclusion rules of `dv/cov/exclusions.txt`, each with its reason | `make coverage` |
 | Cover points of the test plan | every one hit | 70 of 70 hit, none known (`l2_walk_retry_pending_c` left the plan, proved unreachable by `make formal`, set `walk`) | `make coverage` |
 | Formal property sets | pass | 6 of 6: crossbar and walk engine unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
@@ -202,15 +202,14 @@ details below.
 | `rz_ctrl` | 5,086 | +102.9 ps | 0 | APB address decode to an event counter | `make synth SYN_UNITS=rz_ctrl`, finished |
 | `rz_mem_port` | 54,645 | +17.1 ps | 0 | read hazard check to the parked-read mask | `make synth`, finished |
 | `rz_l1` | 245,008 | +0.6 ps | 0 | the issue stage's pick register through the miss-entry read to the flit register | `make synth SYN_UNITS=rz_l1`, finished |
-| `rz_xbar`, CU row (`rz_xbar_rsp_cu`) | 23,563 | +248.5 ps | 0 | a FIFO's head valid to the response register | `make synth SYN_UNITS=rz_xbar`, finished |
-| `rz_xbar`, bank column (`rz_xbar_req_bank`) | 162,724 | -8.4 ps | -23.0 ps (4 endpoints) | a FIFO's head valid through the 16-CU pick to the offer register | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_xbar`, CU row (`rz_xbar_rsp_cu`) | 23,560 | +281.9 ps | 0 | a FIFO's head valid to the response register | `make synth SYN_UNITS=rz_xbar`, finished |
+| `rz_xbar`, bank column (`rz_xbar_req_bank`) | 158,634 | +99.1 ps | 0 | the bank's ready to the offer register's load enables | `make synth SYN_UNITS=rz_xbar`, finished |
 | `rz_xbar`, glue | 28,961 | no timed path | 0 | only wires between the parts | `make synth SYN_UNITS=rz_xbar`, finished |
 | `rz_l2_bank` | 360,027 | -1,902.4 ps | -10.8 us | row stage's way written in M, through D's row bypass and tag compare, to the tags' line state | `make synth SYN_UNITS=rz_l2_bank`, after `repair_design` |
 
-The rows of `rz_ctrl` and the crossbar were measured on the RTL with the
-L1's and the crossbar's bank masks and the control block's own reset, and
-the row of `rz_l1` on its current RTL, one unit at a time with the make
-targets given. The rows of the memory port and the bank are kept from
+The row of `rz_ctrl` was measured on the RTL with the L1's bank masks and
+the control block's own reset, and the rows of `rz_l1` and the crossbar on
+their current RTL, one unit at a time with the make targets given. The rows of the memory port and the bank are kept from
 earlier runs. The units are timed with registered boundaries, and every
 port group of every unit meets its budget, so what is left are paths inside
 the units. The L1 meets 400 MHz after `repair_timing`, but after
@@ -280,18 +279,16 @@ has not been shown on this netlist.
   measured on a machine shared with synthesis and layout, and the cause of
   the difference was not looked into.
 - Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port`, `rz_l1` and the
-  crossbar's CU row and glue, with placement wires and port budgets. The
+  crossbar, with placement wires and port budgets. The
   L1 meets only after `repair_timing`: after `repair_design` it is at
   -233.1 ps on 494 endpoints (`make synth SYN_UNITS=rz_l1`), so a small
-  change in the L1 can still move its result. The crossbar's bank column
-  misses by 8.4 ps on 4 endpoints (from a FIFO's head valid through the
-  16-CU pick to the offer register), and `rz_l2_bank` by 1,902 ps after
-  `repair_design` inside the bank (the way written in M through D's row
-  bypass, the tag compare and the decision to the tags' line state), with
-  every port group of the two inside its budget. The bank's
-  `repair_timing` was stopped before it finished. The
-  column was -79.0 ps and the bank -2,306 ps before the last round of
-  fixes, and `doc/synthesis.rst` gives the paths left. Hold is not checked
+  change in the L1 can still move its result. `rz_l2_bank` misses by
+  1,902 ps after `repair_design` inside the bank (the way written in M
+  through D's row bypass, the tag compare and the decision to the tags' line
+  state), with every port group inside its budget. The bank's
+  `repair_timing` was stopped before it finished. The bank was -2,306 ps
+  before the last round of fixes, and `doc/synthesis.rst` gives the paths
+  left. Hold is not checked
   by `make synth`.
 - No test reaches a waiting atomic that closes an open WCB line of its own
   address while a reserved-lane write of that line is unacknowledged. The
