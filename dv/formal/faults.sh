@@ -10,7 +10,7 @@ faults=(
   "xbar|rtl/xbar/rz_xbar_req_bank.sv|assign commit_normal   = done_retry_i ? '0 : done_normal;|assign commit_normal   = done_normal;"
   "mshr|rtl/l2/rz_l2_mshr.sv|lookup_match[i] = valid_q[i] && (line_q[i] == lookup_line_i);|lookup_match[i] = valid_q[i] && filled_q[i] && (line_q[i] == lookup_line_i);"
   "tags|rtl/l2/rz_l2_tags.sv|assign tag_row_o[way] = tag_rdata[lookup_sub_q][way*TagBits+:TagBits];|assign tag_row_o[way] = tag_rdata[lookup_sub][way*TagBits+:TagBits];"
-  "det|rtl/det/rz_scope_detector.sv|assign clear_mask = done_mask & ~fresh_q;|assign clear_mask = done_mask;"
+  "det|rtl/det/rz_scope_detector.sv|m_clear_q   <= d_done ? x_mask & ~fresh_q : '0;|m_clear_q   <= d_done ? x_mask : '0;"
   "mem|rtl/mem/rz_mem_wbq.sv|count_q <= count_q + CountW'(accept) - CountW'(w_last_fire);|count_q <= count_q + CountW'(accept) - CountW'(read_fire);"
   "walk|rtl/l2/rz_l2_walk.sv|(state_q == WalkPark)) ? (left_q|(state_q == WalkPark)) ? ((left_q & ~(L2Ways'(load_visit) << pick_way))"
 )

@@ -56,7 +56,7 @@ module rz_det_promo
     output logic  [CuIdW-1:0] rsp_cu_o,
     output xrsp_t             rsp_o,
 
-    // Seen bit set by the response that leaves
+    // Seen bit set by the response that leaves, without this cycle's cancels
     output logic                 seen_valid_o,
     output logic [    CuIdW-1:0] seen_cu_o,
     output logic [     SetW-1:0] seen_set_o,
@@ -319,8 +319,10 @@ module rz_det_promo
   assign rsp_valid_o = out_valid_q;
   assign rsp_cu_o = out_cu_q;
 
-  // Seen bit
-  assign seen_halves_o = seen_halves_next[out_index_q];
+  // Seen bit. The cancels of this cycle come from the access in D, whose
+  // commit is late, so the slice applies them a cycle later with the table
+  // write.
+  assign seen_halves_o = seen_halves_q[out_index_q];
   assign seen_valid_o = take && (seen_halves_o != '0);
   assign seen_cu_o = out_cu_q;
   assign seen_set_o = seen_set_q[out_index_q];

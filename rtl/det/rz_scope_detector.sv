@@ -1,9 +1,10 @@
 // Scope-mismatch detector slice of one L2 bank. Per 8-byte sync word and
 // 4-byte half it keeps the CUs with an undrained wg release (pending), the
 // writers of the current release sequence and the CUs invalidated since.
-// The set is read in T beside the L2 tags and written in D, with a bypass
-// instead of a stall. An acquire that finds another CU pending orders its
-// drain and parks the response until that drain is done.
+// The set is read in T beside the L2 tags, decided in D and written in M, and
+// the accesses behind see the write through bypasses instead of a stall. An
+// acquire that finds another CU pending orders its drain and parks the
+// response until that drain is done.
 module rz_scope_detector
   import rz_pkg::*;
   import rz_det_pkg::*;
@@ -121,6 +122,7 @@ module rz_scope_detector
   logic     [     SetW-1:0] d_set_q;
   logic     [  DetTagW-1:0] d_tag_q;
   logic     [  DetWays-1:0] d_hit_q;
+  logic                     d_key_q;
   set_t                     d_copy_q;
 
   // Per-CU drain state
@@ -130,37 +132,78 @@ module rz_scope_detector
   cu_mask_t                 evict_current_q;
   cu_mask_t                 evict_fresh_q;
 
-  // D-stage results used by the T bypass and the table write
-  logic                     d_write;
-  logic                     d_alloc_commit;
-  logic     [  DetWayW-1:0] d_victim;
-  set_t                     d_new_set;
-  cu_mask_t                 clear_mask;
+  // M register: the table update of the access that was in D
+  logic                     m_valid_q;
+  logic                     m_perform_q;
+  logic                     m_touch_q;
+  logic                     m_alloc_q;
+  logic                     m_writes_q;
+  logic     [    CuIdW-1:0] m_cu_q;
+  logic     [DetHalves-1:0] m_halves_q;
+  logic     [     SetW-1:0] m_set_q;
+  logic     [  DetWayW-1:0] m_way_q;
+  logic     [  DetTagW-1:0] m_tag_q;
+  entry_t                   m_entry_q;
+  logic     [  DetLruW-1:0] m_lru_q;
+  cu_mask_t                 m_clear_q;
 
-  // Seen bit set by a parked response as it leaves
-  logic                     seen_valid;
-  logic     [    CuIdW-1:0] seen_cu;
-  logic     [     SetW-1:0] seen_set;
-  logic     [  DetWayW-1:0] seen_way;
+  // Seen bit of the parked response that left last cycle
+  logic                     seen_valid_q;
+  logic     [    CuIdW-1:0] seen_cu_q;
+  logic     [     SetW-1:0] seen_set_q;
+  logic     [  DetWayW-1:0] seen_way_q;
+  logic     [DetHalves-1:0] seen_halves_q;
+
+  // Table writes of this cycle
+  logic                     m_commit;
+  logic                     m_write;
+  logic                     m_alloc_commit;
+  cu_mask_t                 clear_mask;
   logic     [DetHalves-1:0] seen_halves;
 
-  // Everything that writes a set this cycle, applied to one set's contents
+  assign m_commit = m_valid_q && m_perform_q;
+  assign m_write = m_commit && m_touch_q;
+  assign m_alloc_commit = m_commit && m_alloc_q;
+  assign clear_mask = m_commit ? m_clear_q : '0;
+
+  // The buffer cancels a seen bit for the writes it has seen, but not for the
+  // access in D in the cycle the response left. That access is in M now, so
+  // its cancel is applied here.
+  always_comb begin
+    seen_halves = seen_halves_q;
+    if (m_commit && (seen_set_q == m_set_q) && (seen_way_q == m_way_q)) begin
+      if (m_alloc_q) seen_halves = '0;
+      if (m_touch_q && m_writes_q && (seen_cu_q != m_cu_q)) seen_halves = seen_halves & ~m_halves_q;
+    end
+  end
+
+  // Everything that writes a set this cycle, applied to one set's contents.
+  // Every input is a register, so d_perform_i reaches the table a cycle late.
   function automatic set_t set_next(set_t current, logic [SetW-1:0] set);
     set_t next;
     next = current;
-    if (d_write && (d_set_q == set)) next = d_new_set;
+    if (m_write && (m_set_q == set)) begin
+      next.way[m_way_q] = m_entry_q;
+      next.lru = m_lru_q;
+    end
     for (int unsigned w = 0; w < DetWays; w++) begin
       for (int unsigned h = 0; h < DetHalves; h++) begin
         next.way[w].pending[h] = next.way[w].pending[h] & ~clear_mask;
-        if (seen_valid && (seen_set == set) && (seen_way == DetWayW'(w)) && seen_halves[h]) begin
-          next.way[w].seen[h] = next.way[w].seen[h] | (cu_mask_t'(1) << seen_cu);
+        if (seen_valid_q && (seen_set_q == set) && (seen_way_q == DetWayW'(w)) && seen_halves[h]) begin
+          next.way[w].seen[h] = next.way[w].seen[h] | (cu_mask_t'(1) << seen_cu_q);
         end
       end
     end
     return next;
   endfunction
 
-  // T stage: set read with the D-stage write of this cycle
+  set_t table_next[Sets];
+
+  always_comb begin
+    for (int unsigned s = 0; s < Sets; s++) table_next[s] = set_next(table_q[s], SetW'(s));
+  end
+
+  // T stage: set read with the M-stage write of this cycle
   logic [       SetW-1:0] t_set;
   logic [    DetTagW-1:0] t_tag;
   logic                   t_acquire_fence;
@@ -179,18 +222,17 @@ module rz_scope_detector
   assign t_tag = {t_line[SliceLineW-1:SetW], t_word};
   assign t_acquire_fence = (t_kind_i == RZ_XREQ_FENCE) && is_acquire(t_order_i);
   assign t_op = (t_kind_i == RZ_XREQ_ATOMIC) || (t_kind_i == RZ_XREQ_DRAIN_DONE) || t_acquire_fence;
-  assign t_copy = set_next(table_q[t_set], t_set);
+  assign t_copy = table_next[t_set];
 
-  // The compare runs on the stored tags and on the D-stage key in parallel,
-  // and the D-stage allocation picks between them late, because the commit
-  // comes from the L2 hit decision in D.
+  // An allocation in M has not written its tag yet. The key of the access in
+  // D is compared too, for the D stage to use once that access is in M.
   assign t_d_key = (d_tag_q == t_tag);
 
   always_comb begin
     for (int unsigned w = 0; w < DetWays; w++) begin
       t_stored_hit[w] = table_q[t_set].way[w].valid && (tag_q[t_set][w] == t_tag);
-      if (d_alloc_commit && (d_set_q == t_set) && (d_victim == DetWayW'(w))) begin
-        t_hit[w] = t_d_key;
+      if (m_alloc_commit && (m_set_q == t_set) && (m_way_q == DetWayW'(w))) begin
+        t_hit[w] = (m_tag_q == t_tag);
       end else begin
         t_hit[w] = t_stored_hit[w];
       end
@@ -211,6 +253,7 @@ module rz_scope_detector
       d_set_q     <= '0;
       d_tag_q     <= '0;
       d_hit_q     <= '0;
+      d_key_q     <= 1'b0;
       d_copy_q    <= '0;
     end else begin
       d_valid_q <= t_advance_i && t_op;
@@ -233,12 +276,29 @@ module rz_scope_detector
         d_set_q     <= t_set;
         d_tag_q     <= t_tag;
         d_hit_q     <= t_hit;
+        d_key_q     <= t_d_key;
         d_copy_q    <= t_copy;
       end
     end
   end
 
-  // D stage: hit way or victim
+  // D stage: the set and hit as the M-stage write leaves them
+  set_t                 d_view;
+  logic [DetWays-1:0]   d_hit;
+
+  assign d_view = set_next(d_copy_q, d_set_q);
+
+  always_comb begin
+    for (int unsigned w = 0; w < DetWays; w++) begin
+      if (m_alloc_commit && (m_set_q == d_set_q) && (m_way_q == DetWayW'(w))) begin
+        d_hit[w] = d_key_q;
+      end else begin
+        d_hit[w] = d_hit_q[w];
+      end
+    end
+  end
+
+  // Hit way or victim
   cu_mask_t               x_mask;
   logic                   d_atomic;
   logic                   d_fence;
@@ -249,6 +309,7 @@ module rz_scope_detector
   logic     [DetWays-1:0] quiet_ways;
   logic                   alloc;
   logic                   touch;
+  logic     [DetWayW-1:0] d_victim;
   logic     [DetWayW-1:0] way;
   entry_t                 old_entry;
   entry_t                 new_entry;
@@ -258,14 +319,14 @@ module rz_scope_detector
   assign d_atomic = (d_op_q == DET_OP_ATOMIC);
   assign d_fence = (d_op_q == DET_OP_FENCE);
   assign d_done = (d_op_q == DET_OP_DONE);
-  assign hit = (d_hit_q != '0);
+  assign hit = (d_hit != '0);
 
   always_comb begin
     hit_way = '0;
     for (int unsigned w = 0; w < DetWays; w++) begin
-      if (d_hit_q[w]) hit_way = DetWayW'(w);
-      free_ways[w]  = !d_copy_q.way[w].valid;
-      quiet_ways[w] = ((d_copy_q.way[w].pending[0] | d_copy_q.way[w].pending[1]) == '0);
+      if (d_hit[w]) hit_way = DetWayW'(w);
+      free_ways[w]  = !d_view.way[w].valid;
+      quiet_ways[w] = ((d_view.way[w].pending[0] | d_view.way[w].pending[1]) == '0);
     end
   end
 
@@ -278,16 +339,16 @@ module rz_scope_detector
         if (free_ways[w-1]) d_victim = DetWayW'(w - 1);
       end
     end else if (quiet_ways != '0) begin
-      d_victim = det_lru_pick(d_copy_q.lru, quiet_ways);
+      d_victim = det_lru_pick(d_view.lru, quiet_ways);
     end else begin
-      d_victim = det_lru_pick(d_copy_q.lru, '1);
+      d_victim = det_lru_pick(d_view.lru, '1);
     end
   end
 
   assign alloc = d_atomic && d_release_q && !hit;
   assign touch = d_atomic && (hit || alloc);
   assign way = hit ? hit_way : d_victim;
-  assign old_entry = d_copy_q.way[way];
+  assign old_entry = d_view.way[way];
 
   // The hit way comes one-hot from T, so it reads its entry without a mux
   entry_t hit_entry;
@@ -295,7 +356,7 @@ module rz_scope_detector
   always_comb begin
     hit_entry = '0;
     for (int unsigned w = 0; w < DetWays; w++) begin
-      if (d_hit_q[w]) hit_entry = hit_entry | d_copy_q.way[w];
+      if (d_hit[w]) hit_entry = hit_entry | d_view.way[w];
     end
   end
 
@@ -305,8 +366,8 @@ module rz_scope_detector
   cu_mask_t               lru_pending;
   logic     [DetWayW-1:0] lru_way;
 
-  assign lru_way = det_lru_pick(d_copy_q.lru, '1);
-  assign lru_pending = d_copy_q.way[lru_way].pending[0] | d_copy_q.way[lru_way].pending[1];
+  assign lru_way = det_lru_pick(d_view.lru, '1);
+  assign lru_pending = d_view.way[lru_way].pending[0] | d_view.way[lru_way].pending[1];
   assign evict_pending = (alloc && (free_ways == '0) && (quiet_ways == '0)) ? lru_pending : '0;
 
   // Invalidate flag, taken from the writer and seen bits as the access read
@@ -341,8 +402,9 @@ module rz_scope_detector
     slice_pending = '0;
     for (int unsigned s = 0; s < Sets; s++) begin
       for (int unsigned w = 0; w < DetWays; w++) begin
-        if (table_q[s].way[w].valid) begin
-          slice_pending = slice_pending | table_q[s].way[w].pending[0] | table_q[s].way[w].pending[1];
+        if (table_next[s].way[w].valid) begin
+          slice_pending = slice_pending | table_next[s].way[w].pending[0] |
+              table_next[s].way[w].pending[1];
         end
       end
     end
@@ -406,14 +468,10 @@ module rz_scope_detector
     end
   end
 
-  always_comb begin
-    d_new_set = d_copy_q;
-    d_new_set.way[way] = new_entry;
-    d_new_set.lru = det_lru_touch(d_copy_q.lru, way);
-  end
-
   // Commit
   logic     d_commit;
+  logic     d_write;
+  logic     d_alloc_commit;
   logic     d_park_commit;
   cu_mask_t done_mask;
   cu_mask_t reissue;
@@ -433,19 +491,75 @@ module rz_scope_detector
   assign cmd_sent = cmd_unsent_q & cmd_ready_i;
   assign fresh_set = (d_commit && d_atomic && d_release_q && d_wg_q) ?
       x_mask & cmd_out_q & ~cmd_unsent_q : '0;
-  assign clear_mask = done_mask & ~fresh_q;
+
+  // M register. d_perform_i goes into a flop of its own and nothing else of
+  // the table waits for it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q   <= 1'b0;
+      m_perform_q <= 1'b0;
+      m_touch_q   <= 1'b0;
+      m_alloc_q   <= 1'b0;
+      m_writes_q  <= 1'b0;
+      m_cu_q      <= '0;
+      m_halves_q  <= '0;
+      m_set_q     <= '0;
+      m_way_q     <= '0;
+      m_tag_q     <= '0;
+      m_entry_q   <= '0;
+      m_lru_q     <= '0;
+      m_clear_q   <= '0;
+    end else begin
+      m_valid_q   <= d_valid_q;
+      m_perform_q <= d_perform_i;
+      m_touch_q   <= touch;
+      m_alloc_q   <= alloc;
+      m_writes_q  <= (d_aop_q != DET_AOP_LOAD);
+      m_cu_q      <= d_cu_q;
+      m_halves_q  <= d_halves_q;
+      m_set_q     <= d_set_q;
+      m_way_q     <= way;
+      m_tag_q     <= d_tag_q;
+      m_entry_q   <= new_entry;
+      m_lru_q     <= det_lru_touch(d_view.lru, way);
+      m_clear_q   <= d_done ? x_mask & ~fresh_q : '0;
+    end
+  end
+
+  // Seen register
+  logic                 leave_valid;
+  logic [    CuIdW-1:0] leave_cu;
+  logic [     SetW-1:0] leave_set;
+  logic [  DetWayW-1:0] leave_way;
+  logic [DetHalves-1:0] leave_halves;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_valid_q  <= 1'b0;
+      seen_cu_q     <= '0;
+      seen_set_q    <= '0;
+      seen_way_q    <= '0;
+      seen_halves_q <= '0;
+    end else begin
+      seen_valid_q  <= leave_valid;
+      seen_cu_q     <= leave_cu;
+      seen_set_q    <= leave_set;
+      seen_way_q    <= leave_way;
+      seen_halves_q <= leave_halves;
+    end
+  end
 
   // Table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < Sets; s++) table_q[s] <= '0;
     end else begin
-      for (int unsigned s = 0; s < Sets; s++) table_q[s] <= set_next(table_q[s], SetW'(s));
+      for (int unsigned s = 0; s < Sets; s++) table_q[s] <= table_next[s];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (d_alloc_commit) tag_q[d_set_q][d_victim] <= d_tag_q;
+    if (m_alloc_commit) tag_q[m_set_q][m_way_q] <= m_tag_q;
   end
 
   // Per-CU drain state
@@ -513,11 +627,11 @@ module rz_scope_detector
       .rsp_ready_i    (rsp_ready_i),
       .rsp_cu_o       (rsp_cu_o),
       .rsp_o          (rsp_o),
-      .seen_valid_o   (seen_valid),
-      .seen_cu_o      (seen_cu),
-      .seen_set_o     (seen_set),
-      .seen_way_o     (seen_way),
-      .seen_halves_o  (seen_halves)
+      .seen_valid_o   (leave_valid),
+      .seen_cu_o      (leave_cu),
+      .seen_set_o     (leave_set),
+      .seen_way_o     (leave_way),
+      .seen_halves_o  (leave_halves)
   );
 
   // Outputs
@@ -552,27 +666,38 @@ module rz_scope_detector
     else cmd_waiting_q <= cmd_valid_o & ~cmd_ready_i;
   end
 
-  // Hit vector recomputed from the table as it stands in D
+  // Hit vector recomputed from the stored table, which lags the D stage by
+  // the M-stage write, and from the table as that write leaves it
   logic [DetWays-1:0] d_match;
+  logic [DetWays-1:0] d_view_match;
+  logic [DetTagW-1:0] d_tag_view;
 
   always_comb begin
     for (int unsigned w = 0; w < DetWays; w++) begin
       d_match[w] = table_q[d_set_q].way[w].valid && (tag_q[d_set_q][w] == d_tag_q);
+      d_tag_view = tag_q[d_set_q][w];
+      if (m_alloc_commit && (m_set_q == d_set_q) && (m_way_q == DetWayW'(w))) d_tag_view = m_tag_q;
+      d_view_match[w] = table_next[d_set_q].way[w].valid && (d_tag_view == d_tag_q);
     end
   end
 
   hit_onehot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d_valid_q |-> $onehot0(d_hit_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_valid_q |-> $onehot0(d_hit));
   hit_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d_valid_q && d_atomic |-> d_hit_q == d_match);
+  hit_view_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_valid_q && d_atomic |-> d_hit == d_view_match);
   hit_is_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      d_valid_q && d_atomic && hit |-> d_copy_q.way[hit_way].valid);
+      d_valid_q && d_atomic && hit |-> d_view.way[hit_way].valid);
   tags_unique_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tags_unique);
   copy_current_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       d_valid_q |-> d_copy_q == table_q[d_set_q]);
+  view_current_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid_q |-> d_view == table_next[d_set_q]);
   park_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d_park_commit |-> alloc_room);
   done_outstanding_a :
