@@ -243,8 +243,10 @@ rather than by reading.
        acquire to one entry that replay back to back after a miss let the
        acquire leave before Y drains.
      - high
-     - The tag-stage read takes the data-stage write of the same set by
-       bypass in the same cycle.
+     - The access behind takes the data-stage write of the same set by
+       bypass. The write is registered into M, and both the D view of the
+       next access and the tag-stage read of the one after it take the write
+       from that register.
      - ``make model`` (pipeline model, scenario 1),
        ``promo_detector_back_to_back`` (top)
    * - DR25
@@ -611,3 +613,107 @@ traces matched cycle for cycle. No finding was a bug.
      - The header is one line and its rule sits beside the storage, the
        paragraphs are rewrapped and M027 points at its line.
      - ``make mutants`` (M027 is waived and not run)
+
+Findings of the bank timing review
+----------------------------------
+
+Two changes of the bank's pipeline for timing were each read before their
+RTL by a reviewer who had not seen them, with the requirements, the
+specification and the proposal. The detector slice's table is now written
+in M from registers (BD rows). The move of the tags' line state write from
+D to M (BT rows) was reviewed but did not land, so its findings stay with
+that change and are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BD1
+     - The planted fault of the formal set ``detector`` sits on the
+       pending-clear line that the change removes, so the fault script
+       would stop with its line not found.
+     - medium
+     - The fault moved to the load of the registered clear, the same fault.
+     - ``dv/formal/faults.sh`` (not part of CI)
+   * - BD2
+     - The formal set ``detector`` maps its two words to different sets at
+       8 entries, so it never has two entries in one set and never evicts,
+       and it cannot reach the new bypasses.
+     - medium
+     - Not changed. The change was checked by comparing every output of the
+       bank, cycle by cycle, against the old RTL in every test of
+       ``make test-l2``, and every ``make test-det`` test runs the new
+       assertions ``hit_view_a`` and ``view_current_a``.
+     - open for the formal set
+   * - BD3
+     - The slice alone was to be timed with ``d_perform_i`` at 1,875 ps,
+       earlier than it arrives in the bank, and the bank's worst slack
+       cannot show the gain because the tags set it.
+     - medium
+     - The detector's groups of endpoints were read in a whole-bank run of
+       ``make synth SYN_UNITS=rz_l2_bank``. After ``repair_design`` the
+       table is at +941.1 ps, the set copied in T at +599.6 ps and the new
+       M register's entry at -88.4 ps. The bank as a whole is at
+       -1,862.9 ps with 14,993 failing endpoints.
+     - ``make synth SYN_UNITS=rz_l2_bank``
+   * - BD4
+     - No directed test makes the access two behind read a set written in
+       M, a write or an eviction of an entry in the cycle its parked
+       response leaves, or a drain-done in M under an acquire fence.
+     - low
+     - Not changed, and how often the tests reach these cases was not
+       counted.
+     - open
+   * - BD5
+     - The detector document still said that the tag-stage read takes the
+       data-stage write of the same cycle, and so did the fix of DR24.
+     - low
+     - Both texts describe the M register and its bypasses. The pipeline
+       model of ``make model`` still models the same-cycle bypass, which
+       gives the same order at the slice's ports, and was not rerun.
+     - this document
+   * - BT1
+     - Writing the fields of the first free MSHR every cycle overwrites
+       entry 0 when all 64 are valid, because the free search then gives 0.
+     - high
+     - Write only when the search finds a free entry.
+     - open, the change did not land
+   * - BT2
+     - The formal set ``tags`` assumes that T never reads the set in M, so
+       it cannot reach the new forward of the line state write.
+     - medium
+     - Relax the assumption and compare each read with the arrays a cycle
+       later.
+     - open, the change did not land
+   * - BT3
+     - The formal set ``walk`` would prove a copy of the new M flops, which
+       would sit in the row stage outside its harness.
+     - medium
+     - Keep the M register and the D bypass in ``rz_l2_tags``.
+     - open, the change did not land
+   * - BT4
+     - Mutants M018, M021 and M022 sit on lines that the change moves or
+       repeats.
+     - medium
+     - Move each row to its new line, and prove M022 again.
+     - open, the change did not land
+   * - BT5
+     - The move alone cannot close 1.9 ns, because the late decision also
+       reaches the detector, the data array's address, the MSHR enables and
+       the row stage.
+     - medium
+     - Report the slack per group of endpoints before and after.
+     - open, the change did not land
+   * - BT6 to BT9
+     - The PLRU bypass adds a tree update, PLRU hazards are reached but not
+       checked, two assertions can be written against the arrays alone, and
+       four documents need the new stage.
+     - low
+     - As stated.
+     - open, the change did not land
+

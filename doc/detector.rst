@@ -344,11 +344,13 @@ X's acquire of F, with Y's drain-done arriving later.
      - reads F's set, misses
    * - 2
      - release in D, ``d_perform_i`` high. Acquire in T
-     - allocates F with Y pending. The acquire's read takes the new entry by
-       bypass and hits
+     - decides to allocate F with Y pending. The acquire's read of F's set
+       misses in the table
    * - 3
-     - acquire in D, ``d_perform_i`` high
-     - ``d_park_o`` high, orders a command to Y
+     - acquire in D, ``d_perform_i`` high. Release in M
+     - writes F's entry from the M register. The acquire's D view takes that
+       write by bypass and hits, so ``d_park_o`` is high and a command to Y
+       is ordered
    * - 4
      - takes the command with ``cmd_ready_i[Y]``
      - ``cmd_valid_o[Y]`` high
@@ -385,12 +387,17 @@ The bank must observe three rules at these ports:
 Timing
 ------
 
-T holds a set multiplexer (8 to 64 sets), four tag compares and one compare
-against the D-stage tag, with the late allocation select at the end. D holds
-the victim choice, the mask updates, the drain ordering per CU and the buffer
-allocation. ``d_perform_i`` is the latest input. It only gates write enables
-and the late select of the T bypass, so the L2 tag compare and the detector
-update do not add up on one path. The buffer's oldest-first choice over
+T holds a set multiplexer (8 to 64 sets) and four tag compares. D holds the
+victim choice, the mask updates, the drain ordering per CU and the buffer
+allocation, and registers its table write (entry, LRU, tag and the pending
+clear of a drain-done) with ``d_perform_i`` in an M register. The table is
+written from that register one edge later. Every reader takes the M write by
+bypass, selected by flops only: T's read of the set, and the D view, which is
+the set copied in T with the M write and the seen bit of a leaving parked
+response applied. ``d_perform_i`` is the latest input and now goes straight
+into a flop for the table, so the L2 decision and the table update do not add
+up on one path. It still gates the narrow per-CU drain state and the buffer
+allocation in D. The buffer's oldest-first choice over
 ``num_cu * sync_slots`` entries uses an age matrix and has a stage of its own
 before ``rsp_valid_o``. The old values sit in an ``rz_ram_1r1w`` of
 ``num_cu * sync_slots`` words of 64 bits, which is read as an entry is
@@ -407,8 +414,11 @@ Assertions
      - Checks
    * - ``hit_onehot_a``, ``hit_current_a``
      - at most one way hits, and the hit taken in T matches the table in D
+   * - ``hit_view_a``, ``view_current_a``
+     - the hit and the set that D uses equal the table with the M write
+       applied, which checks the bypasses
    * - ``copy_current_a``
-     - the set copied in T equals the table in D, which checks the bypass
+     - the set copied in T equals the table in D
    * - ``tags_unique_a``
      - no two valid ways of a set hold one tag
    * - ``done_outstanding_a``
