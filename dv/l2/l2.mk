@@ -48,7 +48,7 @@ $(L2_BUILD)/depth2/Vtb_rz_l2_bank: $(L2_RTL) $(L2_TB) $(CURDIR)/dv/l2/l2.mk
 	  $(call relative,$(L2_RTL) $(L2_TB)) > $(L2_BUILD)/depth2/build.log 2>&1 \
 	  || { echo "FAIL l2 depth 2 build (see $(L2_BUILD)/depth2/build.log)"; exit 1; }
 
-$(L2_BINARIES): $(CURDIR)/dv/l2/tb_rz_l2_bank_wb_atomic.svh
+$(L2_BINARIES): $(CURDIR)/dv/l2/tb_rz_l2_bank_wb_atomic.svh $(CURDIR)/dv/l2/tb_rz_l2_bank_trace.svh
 $(filter-out $(L2_BUILD)/depth2/%,$(L2_RESULTS)): $(L2_BUILD)/Vtb_rz_l2_bank
 $(filter $(L2_BUILD)/depth2/%,$(L2_RESULTS)): $(L2_BUILD)/depth2/Vtb_rz_l2_bank
 
@@ -75,3 +75,12 @@ lint-l2:
 	    -G NumCu=$$cu -G NumBanks=$$bk; \
 	  echo "PASS lint l2 $$b"; \
 	done
+
+# Port traces of every bank test on two revisions (or tree directories),
+# compared cycle by cycle
+TRACE_BASE ?= main
+TRACE_BRANCH ?= HEAD
+
+.PHONY: trace-l2
+trace-l2:
+	@python3 $(CURDIR)/dv/l2/trace_compare.py l2 $(TRACE_BASE) $(TRACE_BRANCH) --jobs $(JOBS)

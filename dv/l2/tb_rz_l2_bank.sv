@@ -3410,4 +3410,6 @@ module tb_rz_l2_bank #(
     $finish;
   end
 
+  `include "dv/l2/tb_rz_l2_bank_trace.svh"
+
 endmodule

@@ -1202,4 +1202,6 @@ module rz_xbar_tb;
     end
   end
 
+  `include "dv/xbar/rz_xbar_tb_trace.svh"
+
 endmodule

@@ -15,7 +15,7 @@ XBAR_RESULTS := $(foreach b,$(XBAR_BUILDS),$(call xbar_results,$(b)))
 
 .PHONY: test-xbar lint-xbar
 
-$(XBAR_DIR)/%/Vrz_xbar_tb: $(XBAR_RTL) $(XBAR_TB)
+$(XBAR_DIR)/%/Vrz_xbar_tb: $(XBAR_RTL) $(XBAR_TB) $(CURDIR)/dv/xbar/rz_xbar_tb_trace.svh
 	@mkdir -p $(@D)
 	+@IFS=x read cu bk depth <<< "$*"; \
 	verilator --binary --timing --assert $(COV_VFLAGS) $(call unit_build,$(VERILATOR_OPT)) --Mdir $(@D) -o Vrz_xbar_tb \
@@ -47,3 +47,11 @@ lint-xbar:
 	    -G NumCu=$$cu -G NumBanks=$$bk -G XbarDepth=$$depth; \
 	  echo "PASS lint xbar $$b"; \
 	done
+
+# Port traces of every crossbar test on two revisions, as for the bank
+TRACE_BASE ?= main
+TRACE_BRANCH ?= HEAD
+
+.PHONY: trace-xbar
+trace-xbar:
+	@python3 $(CURDIR)/dv/l2/trace_compare.py xbar $(TRACE_BASE) $(TRACE_BRANCH) --jobs $(JOBS)
