@@ -38,9 +38,13 @@ def read_text(path):
 
 def make_variables(tree, names):
     command = ["make", "-s", "--no-print-directory", "-C", tree, "--eval",
-               "print-%: ; @echo $($*)"] + ["print-" + name for name in names]
+               "print-%: ; @echo '$*=$($*)'"] + ["print-" + name for name in names]
     lines = subprocess.run(command, check=True, capture_output=True, text=True).stdout
-    return dict(zip(names, lines.splitlines()))
+    values = dict(line.partition("=")[::2] for line in lines.splitlines() if "=" in line)
+    missing = [name for name in names if name not in values]
+    if missing:
+        raise RuntimeError("%s: make does not print %s" % (tree, " ".join(missing)))
+    return values
 
 
 # Checkout of one revision
@@ -280,12 +284,14 @@ def main():
     results = {}
     commits = {}
     plans = {}
+    seeds = options.seeds
     for side, revision in (("base", options.base), ("branch", options.branch)):
         commit, tree = checkout(work, revision)
         commits[side] = commit
         install_writer(tree, options.unit)
-        seeds = options.seeds or [make_variables(tree, [UNITS[options.unit]["seed"]])[
-            UNITS[options.unit]["seed"]]]
+        if not seeds:
+            variable = UNITS[options.unit]["seed"]
+            seeds = [make_variables(tree, [variable])[variable]]
         plans[side] = [plan for plan in runs(tree, options.unit, seeds)
                        if not options.only or any(fnmatch.fnmatch(plan[0], pattern)
                                                   for pattern in options.only)]
