@@ -380,9 +380,10 @@ the control block has its own reset (``make synth SYN_UNITS=rz_ctrl``).
 The L1 was run on its current RTL (``make synth SYN_UNITS=rz_l1``), and the
 crossbar last, on the RTL whose bank columns register their picks
 (``make synth SYN_UNITS=rz_xbar``). The
-memory port was run once its registered boundary was merged and the bank
-once all five units had theirs, and those rows are kept from those runs
-(see the bank's paragraph below for its RTL). The cells are the instances
+memory port was run again on the current RTL and gave the same figures as
+its first run once its registered boundary was merged. The bank was run on
+the RTL whose detector slice writes its table in M (see the bank's
+paragraph below). The cells are the instances
 of the timing run after ``repair_timing``, port buffers included, and the
 area leaves out the RAM black boxes. The slack after ``repair_design`` is the sized state,
 before ``repair_timing`` works on the worst paths. The time is the
@@ -471,12 +472,12 @@ of the run's OpenROAD process.
      - ``u_issue/pick_miss_q`` to ``u_issue/out_flit_q``
    * - ``rz_l2_bank``
      - ``make synth SYN_UNITS=rz_l2_bank``
-     - 360,027 (sized)
-     - 47,453 (sized)
-     - -1,902.4
+     - 363,491 (sized)
+     - 48,182 (sized)
+     - -1,862.9
      - not finished
-     - -10,812,424.0 (sized)
-     - 19,390 (sized)
+     - -7,247,526.5 (sized)
+     - 14,993 (sized)
      - not finished
      - not finished
      - ``u_row_stage/m_tag_ways_q`` to ``u_tags/lines_q``
@@ -632,15 +633,24 @@ minutes (``make synth SYN_UNITS=rz_l2_bank``). Yosys took 6 to 8 minutes for
 the bank, and the data array, which took 5.1 GB and 25 minutes before, 0.4 GB
 and 76 seconds.
 
-The bank's row and cells above come from its final RTL, with every fix in
-the table below. It misses by 1.9 ns after ``repair_design`` with 19,390
-failing endpoints, and the reset's recovery check passes with +899.4 ps
-through 4 cells (measured on the run before the last two changes, which do
-not touch the reset). The worst path runs from the row stage's per-way
-decode of the way written in M, through the rows that D takes from M in its
-bypass, the tag compare and the decision, to the line state of the tags.
-``repair_timing`` was stopped before it finished, so the row gives the sized state and no time or peak memory. Yosys took 7
-minutes, with 0.4 GB in its largest run.
+The bank's row and cells above come from its current RTL, with every fix
+in the table below and the detector slice's table written in M. It misses
+by 1.86 ns after ``repair_design`` with 14,993 failing endpoints (1.90 ns
+and 19,390 before the detector's change), and the reset's recovery check
+passes with +908.8 ps through 2 cells. The worst path runs from the row
+stage's per-way decode of the way written in M, through the rows that D
+takes from M in its bypass, the tag compare and the decision, to the line
+state of the tags. ``repair_timing`` was stopped before it finished, so the
+row gives the sized state and no time or peak memory.
+
+The detector slice now registers its table write with ``d_perform_i`` in
+an M register and writes the table one edge later, and the accesses behind
+take that write by bypass from the register (see the detector's Timing
+section). In the same run the detector's groups of endpoints are at
++941.1 ps for the table, +599.6 ps for the set copied in T and -88.4 ps for
+the M register's new entry, all after ``repair_design``, where the table
+and the copy were the detector's paths from ``d_perform_i`` of about
+1,800 ps before.
 
 Paths inside the bank
 ~~~~~~~~~~~~~~~~~~~~~
@@ -800,11 +810,13 @@ Outstanding-write table (``rz_mem_owt``)
 Open items
 ----------
 
-The bank misses by 1.9 ns inside its own logic after ``repair_design``,
+The bank misses by 1.86 ns inside its own logic after ``repair_design``,
 and its ``repair_timing`` has not finished. The paths left are the line state write of D's decision into the 64 sets of the
 tags, which can move to M behind a bypass of the lookup and the walk
-engine's read, the detector's own logic from ``d_perform_i``, and the
-decision itself. The L1 meets only
+engine's read, and the decision itself, whose late way also reaches the
+data array's address, the MSHR enables and the row stage. A move of the
+line state write was reviewed (design review, BT rows) but is not in the
+RTL. The L1 meets only
 after ``repair_timing``, and the paths it leaves after ``repair_design``
 are listed with its results above.
 

@@ -200,17 +200,18 @@ details below.
 | Unit | Cells | Worst setup slack | Total negative slack | Worst path | How far it ran |
 |---|---|---|---|---|---|
 | `rz_ctrl` | 5,086 | +102.9 ps | 0 | APB address decode to an event counter | `make synth SYN_UNITS=rz_ctrl`, finished |
-| `rz_mem_port` | 54,645 | +17.1 ps | 0 | read hazard check to the parked-read mask | `make synth`, finished |
+| `rz_mem_port` | 54,645 | +17.1 ps | 0 | read hazard check to the parked-read mask | `make synth SYN_UNITS=rz_mem_port`, finished |
 | `rz_l1` | 245,008 | +0.6 ps | 0 | the issue stage's pick register through the miss-entry read to the flit register | `make synth SYN_UNITS=rz_l1`, finished |
 | `rz_xbar`, CU row (`rz_xbar_rsp_cu`) | 23,560 | +281.9 ps | 0 | a FIFO's head valid to the response register | `make synth SYN_UNITS=rz_xbar`, finished |
 | `rz_xbar`, bank column (`rz_xbar_req_bank`) | 158,634 | +99.1 ps | 0 | the bank's ready to the offer register's load enables | `make synth SYN_UNITS=rz_xbar`, finished |
 | `rz_xbar`, glue | 28,961 | no timed path | 0 | only wires between the parts | `make synth SYN_UNITS=rz_xbar`, finished |
-| `rz_l2_bank` | 360,027 | -1,902.4 ps | -10.8 us | row stage's way written in M, through D's row bypass and tag compare, to the tags' line state | `make synth SYN_UNITS=rz_l2_bank`, after `repair_design` |
+| `rz_l2_bank` | 363,491 | -1,862.9 ps | -7.2 us | row stage's way written in M, through D's row bypass and tag compare, to the tags' line state | `make synth SYN_UNITS=rz_l2_bank`, after `repair_design` |
 
 The row of `rz_ctrl` was measured on the RTL with the L1's bank masks and
 the control block's own reset, and the rows of `rz_l1` and the crossbar on
-their current RTL, one unit at a time with the make targets given. The rows of the memory port and the bank are kept from
-earlier runs. The units are timed with registered boundaries, and every
+their current RTL, one unit at a time with the make targets given, and so
+were the memory port and the bank, whose detector slice now writes its
+table in M. The units are timed with registered boundaries, and every
 port group of every unit meets its budget, so what is left are paths inside
 the units. The L1 meets 400 MHz after `repair_timing`, but after
 `repair_design` it is still at -233.1 ps on 494 endpoints, so its margin
@@ -283,12 +284,13 @@ has not been shown on this netlist.
   L1 meets only after `repair_timing`: after `repair_design` it is at
   -233.1 ps on 494 endpoints (`make synth SYN_UNITS=rz_l1`), so a small
   change in the L1 can still move its result. `rz_l2_bank` misses by
-  1,902 ps after `repair_design` inside the bank (the way written in M
-  through D's row bypass, the tag compare and the decision to the tags' line
-  state), with every port group inside its budget. The bank's
-  `repair_timing` was stopped before it finished. The bank was -2,306 ps
-  before the last round of fixes, and `doc/synthesis.rst` gives the paths
-  left. Hold is not checked
+  1,862.9 ps after `repair_design` on 14,993 endpoints inside the bank (the
+  way written in M through D's row bypass, the tag compare and the decision
+  to the tags' line state), with every port group inside its budget, so
+  `make synth` fails. The bank's `repair_timing` was stopped before it
+  finished. The bank was -2,306 ps before the last round of fixes and
+  -1,902.4 ps before its detector slice wrote its table in M, and
+  `doc/synthesis.rst` gives the paths left. Hold is not checked
   by `make synth`.
 - No test reaches a waiting atomic that closes an open WCB line of its own
   address while a reserved-lane write of that line is unacknowledged. The
