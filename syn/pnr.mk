@@ -1,18 +1,28 @@
 # Layout of single units with the stock OpenROAD flow on ASAP7
 
 PNR_DIR := $(BUILD)/pnr
-# Every module of the design in runs of at most about 60,000 cells, in the
-# order they are taken (doc/layout.rst gives the reasons)
-PNR_RUNS ?= rz_ctrl rz_l2_walk_turn \
-  rz_l1_drain rz_l1_sequencer rz_l2_rsp_port rz_l2_walk rz_reset_sync \
-  rz_l1_fill rz_xbar_2x1 rz_mem_port \
-  rz_l2_decide rz_l1_respond rz_l2_req_input rz_scope_detector_4x2x64 \
-  rz_l2_row_stage rz_l2_tag_stage rz_l2_wb_queue rz_l2_exec_stage \
-  rz_xbar_rsp_cu rz_l1_front rz_l2_rsp_queue rz_l1_array rz_l1_wcb \
-  rz_l2_tags rz_l2_mshr rz_l1_miss rz_l2_data rz_l1_issue
-PNR_CORES ?= 3
-# A command put in front of each flow run, such as a memory cap
-PNR_WRAP ?=
+# Every module of the design in runs of at most about 60,000 cells. The
+# longest runs come first, so that they overlap when runs go in parallel
+# (doc/layout.rst gives the plan).
+PNR_RUNS ?= rz_l2_data rz_l1_issue rz_l1_miss rz_l2_mshr rz_l2_tags \
+  rz_mem_port rz_l1_wcb rz_l1_array rz_l2_rsp_queue rz_xbar_2x1 \
+  rz_xbar_rsp_cu rz_l2_exec_stage rz_l1_front rz_l2_wb_queue \
+  rz_scope_detector_4x2x64 rz_l2_tag_stage rz_l2_row_stage \
+  rz_l2_req_input rz_l1_respond rz_l2_decide rz_ctrl rz_l1_sequencer \
+  rz_l2_walk rz_l2_rsp_port rz_l1_fill rz_l2_walk_turn rz_l1_drain \
+  rz_reset_sync
+# Threads of each flow step and memory cap of each run in GB
+PNR_CORES ?= 2
+PNR_MEM ?= 7
+# A command put in front of each flow run
+PNR_WRAP ?= $(CURDIR)/syn/memcap.sh $(PNR_MEM)
+# Runs at once: one per PNR_CORES cores and per PNR_MEM GB available
+ifndef PNR_JOBS
+PNR_JOBS := $(shell awk -v cores=$$(nproc) -v threads=$(PNR_CORES) -v cap=$(PNR_MEM) \
+  '/^MemAvailable:/ { jobs = int($$2 / 1048576 / cap); \
+  if (int(cores / threads) < jobs) jobs = int(cores / threads); \
+  print (jobs < 1 ? 1 : jobs) }' /proc/meminfo)
+endif
 
 # A run is named after its unit unless PNR_UNIT_<run> says otherwise.
 # PNR_PARAMS_<run> holds top-level parameters as name value pairs, and
@@ -62,6 +72,11 @@ PNR_UTILIZATION_rz_mem_port := 35
 # global routing failed with congestion beside the macro's pins.
 PNR_DONT_BUFFER_PORTS_rz_l1_fill := 1
 
+# The decision part is logic from its inputs to its outputs and misses the
+# port rule by about 400 ps at WC. Its repair after CTS stays at the same
+# slack for thousands of iterations, so it is stopped after a few hundred.
+PNR_REPAIR_ITERATIONS_rz_l2_decide := 300
+
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 
 # The flow gets a clean environment, because the flags of this make and its
@@ -80,22 +95,27 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(PNR_
 	PNR_DONT_BUFFER_PORTS=$(or $(PNR_DONT_BUFFER_PORTS_$(1)),0) \
 	PNR_UTILIZATION=$(call pnr_utilization,$(1)) \
 	PNR_DENSITY=$(call pnr_density,$(1)) \
+	PNR_REPAIR_ITERATIONS=$(PNR_REPAIR_ITERATIONS_$(1)) \
 	PNR_BUDGET_UNIT=$(call pnr_budget,$(1)) \
 	PNR_SOURCES="$(call pnr_sources,$(1))" \
 	PNR_RAM_DIR=$(PNR_DIR)/$(1)/rams
 
 .PHONY: pnr pnr-report
 
-# Runs go one after the other, because each takes several GB
+# Runs go in parallel, each in its own job slot. A failed run leaves the
+# others going, and the report fails on any run without its figures.
 pnr:
+	@echo "pnr: $(words $(PNR_RUNS)) runs, $(PNR_JOBS) at once, $(PNR_CORES) threads and $(PNR_MEM) GB each"
 	@status=0; \
-	for run in $(PNR_RUNS); do \
-	  $(MAKE) --no-print-directory -j1 pnr-$$run || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) --output-sync=line \
+	  $(addprefix pnr-,$(PNR_RUNS)) || status=1; \
 	$(CURDIR)/syn/pnr_report.py $(PNR_DIR) $(PNR_RUNS) || status=1; \
 	exit $$status
 
+# A run starts from an empty folder, so that no figure of an earlier run can
+# stand in for a step that failed.
 pnr-%:
+	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $* started $$(date -u +%H:%M)"
 	@$(CURDIR)/syn/pnr/rams.py $(PNR_DIR)/$*/rams $(call pnr_unit,$*) "$(PNR_PARAMS_$*)" \

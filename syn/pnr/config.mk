@@ -38,5 +38,6 @@ export DONT_BUFFER_PORTS = $(PNR_DONT_BUFFER_PORTS)
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
 export TNS_END_PERCENT = 100
+export PNR_REPAIR_ITERATIONS
 export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/repair.tcl

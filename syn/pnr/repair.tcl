@@ -4,6 +4,9 @@ if { [info procs rz_flow_repair_timing_helper] eq "" } {
   rename repair_timing_helper rz_flow_repair_timing_helper
   proc repair_timing_helper { args } {
     rz_reference_ports
+    if { [info exists ::env(PNR_REPAIR_ITERATIONS)] && $::env(PNR_REPAIR_ITERATIONS) ne "" } {
+      lappend args -max_iterations $::env(PNR_REPAIR_ITERATIONS)
+    }
     rz_flow_repair_timing_helper {*}$args
   }
 }
