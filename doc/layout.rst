@@ -13,10 +13,21 @@ Flow
 ----
 
 ``make pnr`` runs the flow in ``$FLOW_HOME`` up to ``finish`` once for each
-run in ``PNR_RUNS`` (by default every run of the plan below), one after the
-other, and then prints one line per run and fails if any run misses a
-criterion. ``make pnr-<run>`` takes one run through the flow, and
-``make pnr-report`` prints the lines of finished runs. Every run is driven
+run in ``PNR_RUNS`` (by default every run of the plan below), several at a
+time, and then prints one line per run and fails if any run misses a
+criterion. Each run takes one of make's job slots. We start
+``PNR_JOBS`` runs at once, by default one per ``PNR_CORES`` cores and per
+``PNR_MEM`` GB that the machine has available when make starts (three on an
+idle machine of 8 cores and 24 GiB). Every run is put under
+``syn/memcap.sh`` with a cap of ``PNR_MEM`` GB, so that one run cannot take
+the memory of the others. The runs are listed longest first, so that the
+long ones overlap instead of trailing at the end. A run that fails does not
+stop the others.
+
+``make pnr-<run>`` takes one run through the flow, and ``make pnr-report``
+prints the lines of finished runs. A run starts by deleting its folder, so
+a step that fails can never leave the figures of an earlier run behind for
+the report to read. Every run is driven
 by the same two files:
 
 - ``syn/pnr/config.mk`` sets the platform, the slang front end with
@@ -65,12 +76,21 @@ A run is configured with make variables named after it:
    * - ``PNR_DONT_BUFFER_PORTS_<run>``
      - 0
      - ``DONT_BUFFER_PORTS`` of the flow
-   * - ``PNR_CORES``
-     - 3
-     - threads of each flow step
-   * - ``PNR_WRAP``
+   * - ``PNR_REPAIR_ITERATIONS_<run>``
      - none
-     - command put in front of each flow run, such as a memory cap
+     - cap on the iterations of each timing repair after CTS
+   * - ``PNR_CORES``
+     - 2
+     - threads of each flow step
+   * - ``PNR_MEM``
+     - 7
+     - memory cap of each run in GB
+   * - ``PNR_JOBS``
+     - from ``nproc`` and ``MemAvailable``
+     - runs at once in ``make pnr``
+   * - ``PNR_WRAP``
+     - ``syn/memcap.sh $(PNR_MEM)``
+     - command put in front of each flow run
 
 The flow places the pins on M4 and M5 at least two tracks apart, about ten
 pins per um of die edge, and sizes the die from the utilization. Many parts

@@ -73,8 +73,8 @@ PNR_UTILIZATION_rz_mem_port := 35
 PNR_DONT_BUFFER_PORTS_rz_l1_fill := 1
 
 # The decision part is logic from its inputs to its outputs and misses the
-# port rule by about 400 ps at WC. Its repair after CTS stays at the same
-# slack for thousands of iterations, so it is stopped after a few hundred.
+# port rule by over 300 ps at WC. Its repair after CTS stays at the same
+# slack for thousands of iterations, so we stop it after a few hundred.
 PNR_REPAIR_ITERATIONS_rz_l2_decide := 300
 
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
