@@ -32,6 +32,8 @@ pnr_budget = $(or $(PNR_BUDGET_$(1)),$(call pnr_unit,$(1)))
 pnr_sources = $(PNR_SOURCES) $(addprefix $(CURDIR)/,$(PNR_SOURCES_$(1)))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
 pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
+pnr_pins_h = $(or $(PNR_PINS_H_$(1)),M4)
+pnr_pins_v = $(or $(PNR_PINS_V_$(1)),M5)
 
 # Units at a reduced size, through the lint wrappers with integer parameters
 PNR_UNIT_rz_xbar_2x1 := rz_xbar_build
@@ -63,7 +65,7 @@ PNR_UTILIZATION_rz_l2_tag_stage := 7
 PNR_UTILIZATION_rz_l2_exec_stage := 8
 PNR_UTILIZATION_rz_l2_tags := 22
 PNR_UTILIZATION_rz_xbar_2x1 := 30
-PNR_UTILIZATION_rz_xbar_rsp_cu := 17
+PNR_UTILIZATION_rz_xbar_rsp_cu := 45
 PNR_UTILIZATION_rz_mem_port := 35
 
 # The fill buffer's RAM takes its data straight from the part's ports and
@@ -76,6 +78,12 @@ PNR_DONT_BUFFER_PORTS_rz_l1_fill := 1
 # port rule by over 300 ps at WC. Its repair after CTS stays at the same
 # slack for thousands of iterations, so we stop it after a few hundred.
 PNR_REPAIR_ITERATIONS_rz_l2_decide := 300
+
+# Detailed routing needs about 30 MB per mm of wire here, and a die sized
+# for its pins on two layers gave the CU row 290 mm and over 7 GB. Its pins
+# go on four layers instead, so that the die can be a third of the size.
+PNR_PINS_H_rz_xbar_rsp_cu := M4 M6
+PNR_PINS_V_rz_xbar_rsp_cu := M5 M7
 
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 
@@ -95,6 +103,8 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(PNR_
 	PNR_DONT_BUFFER_PORTS=$(or $(PNR_DONT_BUFFER_PORTS_$(1)),0) \
 	PNR_UTILIZATION=$(call pnr_utilization,$(1)) \
 	PNR_DENSITY=$(call pnr_density,$(1)) \
+	PNR_PINS_H="$(call pnr_pins_h,$(1))" \
+	PNR_PINS_V="$(call pnr_pins_v,$(1))" \
 	PNR_REPAIR_ITERATIONS=$(PNR_REPAIR_ITERATIONS_$(1)) \
 	PNR_BUDGET_UNIT=$(call pnr_budget,$(1)) \
 	PNR_SOURCES="$(call pnr_sources,$(1))" \
