@@ -11,18 +11,11 @@ PNR_RUNS ?= rz_l2_data rz_l1_issue rz_l1_miss rz_l2_mshr rz_l2_tags \
   rz_l2_req_input rz_l1_respond rz_l2_decide rz_ctrl rz_l1_sequencer \
   rz_l2_walk rz_l2_rsp_port rz_l1_fill rz_l2_walk_turn rz_l1_drain \
   rz_reset_sync
-# Threads of each flow step and memory cap of each run in GB
+# Threads of each flow step and memory cap of a run in GB
 PNR_CORES ?= 2
 PNR_MEM ?= 7
-# A command put in front of each flow run
-PNR_WRAP ?= $(CURDIR)/syn/memcap.sh $(PNR_MEM)
-# Runs at once: one per PNR_CORES cores and per PNR_MEM GB available
-ifndef PNR_JOBS
-PNR_JOBS := $(shell awk -v cores=$$(nproc) -v threads=$(PNR_CORES) -v cap=$(PNR_MEM) \
-  '/^MemAvailable:/ { jobs = int($$2 / 1048576 / cap); \
-  if (int(cores / threads) < jobs) jobs = int(cores / threads); \
-  print (jobs < 1 ? 1 : jobs) }' /proc/meminfo)
-endif
+# A command put in front of each flow run, by default the run's memory cap
+PNR_WRAP ?=
 
 # A run is named after its unit unless PNR_UNIT_<run> says otherwise.
 # PNR_PARAMS_<run> holds top-level parameters as name value pairs, and
@@ -34,6 +27,7 @@ pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
 pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
 pnr_pins_h = $(or $(PNR_PINS_H_$(1)),M4)
 pnr_pins_v = $(or $(PNR_PINS_V_$(1)),M5)
+pnr_mem = $(or $(PNR_MEM_$(1)),$(PNR_MEM))
 
 # Units at a reduced size, through the lint wrappers with integer parameters
 PNR_UNIT_rz_xbar_2x1 := rz_xbar_build
@@ -85,12 +79,35 @@ PNR_REPAIR_ITERATIONS_rz_l2_decide := 300
 PNR_PINS_H_rz_xbar_rsp_cu := M4 M6
 PNR_PINS_V_rz_xbar_rsp_cu := M5 M7
 
+# Detailed routing takes the most memory of any step, and it grows with the
+# wire. These runs went over 7 GB in it (the crossbar at 2x1 over 10 GB),
+# so they get a larger cap and take the big-run lock below, one at a time.
+PNR_MEM_rz_xbar_2x1 := 14
+PNR_MEM_rz_mem_port := 14
+PNR_MEM_rz_l2_data := 14
+PNR_MEM_rz_l2_mshr := 14
+PNR_MEM_rz_l2_tags := 14
+PNR_MEM_rz_l2_rsp_queue := 14
+
+# A run above PNR_MEM waits for the lock, so that two of them never add up
+# to more than the machine has. The job count leaves room for one such run
+# beside runs at PNR_MEM, and one run per PNR_CORES cores.
+PNR_BIG_LOCK ?= $(PNR_DIR)/big.lock
+PNR_BIG_MEM := $(shell printf '%s\n' $(PNR_MEM) $(foreach run,$(PNR_RUNS),$(call pnr_mem,$(run))) | sort -n | tail -1)
+ifndef PNR_JOBS
+PNR_JOBS := $(shell awk -v cores=$$(nproc) -v threads=$(PNR_CORES) -v cap=$(PNR_MEM) -v big=$(PNR_BIG_MEM) \
+  '/^MemAvailable:/ { jobs = 1 + int(($$2 / 1048576 - big) / cap); \
+  if (int(cores / threads) < jobs) jobs = int(cores / threads); \
+  print (jobs < 1 ? 1 : jobs) }' /proc/meminfo)
+endif
+pnr_wrap = $(or $(PNR_WRAP),$(if $(PNR_MEM_$(1)),flock $(PNR_BIG_LOCK)) $(CURDIR)/syn/memcap.sh $(call pnr_mem,$(1)))
+
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 
 # The flow gets a clean environment, because the flags of this make and its
 # job server must not reach it, and a short TMPDIR, because ABC hangs on a
 # long one.
-pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(PNR_WRAP) \
+pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(call pnr_wrap,$(1)) \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	WORK_HOME=$(PNR_DIR)/$(1) \
@@ -115,7 +132,7 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(PNR_
 # Runs go in parallel, each in its own job slot. A failed run leaves the
 # others going, and the report fails on any run without its figures.
 pnr:
-	@echo "pnr: $(words $(PNR_RUNS)) runs, $(PNR_JOBS) at once, $(PNR_CORES) threads and $(PNR_MEM) GB each"
+	@echo "pnr: $(PNR_JOBS) at once of $(words $(PNR_RUNS)), $(PNR_CORES) threads and $(PNR_MEM) GB each, or $(PNR_BIG_MEM) GB under the lock"
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) --output-sync=line \
 	  $(addprefix pnr-,$(PNR_RUNS)) || status=1; \
