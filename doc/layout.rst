@@ -15,20 +15,25 @@ Flow
 ``make pnr`` runs the flow in ``$FLOW_HOME`` up to ``finish`` once for each
 run in ``PNR_RUNS`` (by default every run of the plan below), several at a
 time, and then prints one line per run and fails if any run misses a
-criterion. Each run takes one of make's job slots. We start
-``PNR_JOBS`` runs at once, by default one per ``PNR_CORES`` cores and per
-``PNR_MEM`` GB that the machine has available when make starts (three on an
-idle machine of 8 cores and 24 GiB). Every run is put under
-``syn/memcap.sh`` with a cap of ``PNR_MEM`` GB, so that one run cannot take
-the memory of the others. The runs are listed longest first, so that the
-long ones overlap instead of trailing at the end. A run that fails does not
-stop the others.
+criterion. Each run takes one of make's job slots, and a run that fails
+does not stop the others. The runs are listed longest first, so that the
+long ones overlap instead of trailing at the end.
+
+Every run is put under ``syn/memcap.sh``, which stops it when its
+processes together go over the run's cap. The cap is ``PNR_MEM`` GB (7 by
+default). Detailed routing needs the most memory of any step, and its need
+grows with the routed wire, so a run that routes a lot of wire gets a cap
+of its own (``PNR_MEM_<run>``, 14 GB for the runs listed in
+``syn/pnr.mk``). Such a run holds ``build/pnr/big.lock`` while it runs, so
+that two of them never run at once. ``PNR_JOBS``, the number of runs at
+once, is by default one big run plus one more per ``PNR_MEM`` GB left of
+the memory available when make starts, and at most one run per
+``PNR_CORES`` cores. On an idle machine of 8 cores and 24 GiB that is two.
 
 ``make pnr-<run>`` takes one run through the flow, and ``make pnr-report``
 prints the lines of finished runs. A run starts by deleting its folder, so
 a step that fails can never leave the figures of an earlier run behind for
-the report to read. Every run is driven
-by the same two files:
+the report to read. Every run is driven by the same two files:
 
 - ``syn/pnr/config.mk`` sets the platform, the slang front end with
   ``SYNTH_ARGS = -noabc``, both corners (``CORNER = WC`` for synthesis,
@@ -76,21 +81,27 @@ A run is configured with make variables named after it:
    * - ``PNR_DONT_BUFFER_PORTS_<run>``
      - 0
      - ``DONT_BUFFER_PORTS`` of the flow
+   * - ``PNR_PINS_H_<run>``, ``PNR_PINS_V_<run>``
+     - M4, M5
+     - layers of the horizontal and vertical pins
    * - ``PNR_REPAIR_ITERATIONS_<run>``
      - none
      - cap on the iterations of each timing repair after CTS
+   * - ``PNR_MEM_<run>``
+     - ``PNR_MEM``
+     - memory cap of the run in GB, taken under the big-run lock if set
    * - ``PNR_CORES``
      - 2
      - threads of each flow step
    * - ``PNR_MEM``
      - 7
-     - memory cap of each run in GB
+     - memory cap of a run in GB
    * - ``PNR_JOBS``
      - from ``nproc`` and ``MemAvailable``
      - runs at once in ``make pnr``
    * - ``PNR_WRAP``
-     - ``syn/memcap.sh $(PNR_MEM)``
-     - command put in front of each flow run
+     - the run's memory cap
+     - command put in front of each flow run, in place of the cap
 
 The flow places the pins on M4 and M5 at least two tracks apart, about ten
 pins per um of die edge, and sizes the die from the utilization. Many parts
@@ -98,6 +109,15 @@ of the L1 and the bank have thousands of port bits (``rz_l1_issue`` has
 16,727), so their utilization is set low enough for the die edge to hold
 their pins with a fifth to spare. A die must also hold its tallest RAM
 macro with its halo.
+
+A die sized for its pins is large and sparse, and its wires are long. In
+our runs the detailed router took more memory than any other step, and
+more the longer the wire that global routing left it (see Results). For
+example, ``rz_xbar_rsp_cu`` at 17% utilization had 290 mm of wire and went over
+7 GB early in the router's first iteration, with three threads and again
+with one. With its pins on four layers (M4 and M6 horizontal, M5 and M7
+vertical) the same edge holds twice the pins, so the die can have about a
+third of the area.
 
 RAM macros
 ----------

@@ -73,9 +73,9 @@ PNR_DONT_BUFFER_PORTS_rz_l1_fill := 1
 # slack for thousands of iterations, so we stop it after a few hundred.
 PNR_REPAIR_ITERATIONS_rz_l2_decide := 300
 
-# Detailed routing needs about 30 MB per mm of wire here, and a die sized
-# for its pins on two layers gave the CU row 290 mm and over 7 GB. Its pins
-# go on four layers instead, so that the die can be a third of the size.
+# The detailed router's memory grows with the wire, and a die sized for
+# the CU row's pins on two layers gave it 290 mm and over 7 GB. Its pins go
+# on four layers instead, so that the die can be a third of the size.
 PNR_PINS_H_rz_xbar_rsp_cu := M4 M6
 PNR_PINS_V_rz_xbar_rsp_cu := M5 M7
 
