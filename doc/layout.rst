@@ -337,18 +337,29 @@ RAMs.
      - 52,400
      - part of the L1
 
-The runs are ordered for the most modules per hour, small parts first. The
+``PNR_RUNS`` lists the same runs longest first (see Flow). The
 common modules (``rz_fifo``, ``rz_rr_arb``, ``rz_plru_tree``, the RAM
 wrappers) and the sub-modules (``rz_l2_retire``, ``rz_l2_atomic``,
 ``rz_det_promo``, ``rz_xbar_xpoint``) are laid out inside these runs.
 
 Three modules are glue around parts and are not in the plan: ``rz_l1``
-(815 cells), ``rz_l2_bank`` (6,819) and ``rz_scc``. A run of the glue alone
-needs the parts as black boxes with views from a port budget, as
-``syn/abstract.tcl`` makes for the crossbar's parts in ``make synth``, and
-the L1's and the bank's parts have no budget yet. The glue of ``rz_scc`` is
-the reset synchronizer, which has its own run, and the gates that hold the
-readies low until reset ends. The crossbar's bank column at 16 CUs (140,827
+(815 cells), ``rz_l2_bank`` (6,819) and ``rz_scc``. The glue of ``rz_scc``
+is the reset synchronizer, which has its own run, and the gates that hold
+the readies low until reset ends. We have not laid out the glue of the L1
+or the bank. A run of it would take the parts as black boxes, and their
+views need timing at the parts' ports. The 30% rule of the parts' own runs
+cannot serve, because it lets a part's output arrive as late as 70% of the
+cycle while the next part expects its input by 30%, so every wire between
+two parts with logic at both ends would fail by construction. The views
+would have to come either from a port budget for the parts in
+``syn/budget.tcl``, as ``syn/abstract.tcl`` uses for the crossbar's parts
+in ``make synth``, or from timing models written from the parts' own routed
+layouts. Neither exists yet, and the floorplan would have to place a dozen
+black boxes with thousands of pins each. A run of the bank's front end
+(tag stage, decision and row stage with the bank's flops around them) would
+time the decision between real flops, but it needs a wrapper that copies
+those flops out of ``rz_l2_bank``, and we have not tried it.
+The crossbar's bank column at 16 CUs (140,827
 cells) and the detector slice at 256 entries are too large for one run and
 are laid out only at the reduced sizes above.
 
