@@ -58,7 +58,7 @@ PNR_UTILIZATION_rz_l2_row_stage := 5
 PNR_UTILIZATION_rz_l2_tag_stage := 7
 PNR_UTILIZATION_rz_l2_exec_stage := 8
 PNR_UTILIZATION_rz_l2_tags := 22
-PNR_UTILIZATION_rz_xbar_2x1 := 30
+PNR_UTILIZATION_rz_xbar_2x1 := 50
 PNR_UTILIZATION_rz_xbar_rsp_cu := 45
 PNR_UTILIZATION_rz_mem_port := 35
 
@@ -74,10 +74,13 @@ PNR_DONT_BUFFER_PORTS_rz_l1_fill := 1
 PNR_REPAIR_ITERATIONS_rz_l2_decide := 300
 
 # The detailed router's memory grows with the wire, and a die sized for
-# the CU row's pins on two layers gave it 290 mm and over 7 GB. Its pins go
-# on four layers instead, so that the die can be a third of the size.
+# the CU row's pins on two layers gave it 290 mm and over 7 GB (the crossbar
+# at 2x1, 208 mm and over 10 GB). Their pins go on four layers instead, so
+# that the die can be a third of the size or less.
 PNR_PINS_H_rz_xbar_rsp_cu := M4 M6
 PNR_PINS_V_rz_xbar_rsp_cu := M5 M7
+PNR_PINS_H_rz_xbar_2x1 := M4 M6
+PNR_PINS_V_rz_xbar_2x1 := M5 M7
 
 # Detailed routing takes the most memory of any step, and it grows with the
 # wire. These runs went over 7 GB in it (the crossbar at 2x1 over 10 GB),
