@@ -54,9 +54,9 @@ PNR_UTILIZATION_rz_l1_issue := 2
 PNR_UTILIZATION_rz_l2_rsp_port := 20
 PNR_UTILIZATION_rz_l2_walk := 20
 PNR_UTILIZATION_rz_l2_decide := 10
-PNR_UTILIZATION_rz_l2_row_stage := 5
-PNR_UTILIZATION_rz_l2_tag_stage := 7
-PNR_UTILIZATION_rz_l2_exec_stage := 8
+PNR_UTILIZATION_rz_l2_row_stage := 15
+PNR_UTILIZATION_rz_l2_tag_stage := 20
+PNR_UTILIZATION_rz_l2_exec_stage := 24
 PNR_UTILIZATION_rz_l2_tags := 22
 PNR_UTILIZATION_rz_xbar_2x1 := 50
 PNR_UTILIZATION_rz_xbar_rsp_cu := 45
@@ -75,12 +75,18 @@ PNR_REPAIR_ITERATIONS_rz_l2_decide := 300
 
 # The detailed router's memory grows with the wire, and a die sized for
 # the CU row's pins on two layers gave it 290 mm and over 7 GB (the crossbar
-# at 2x1, 208 mm and over 10 GB). Their pins go on four layers instead, so
-# that the die can be a third of the size or less.
+# at 2x1, 208 mm and over 10 GB). These parts put their pins on four layers
+# instead, so that the die can be a third of the size or less.
 PNR_PINS_H_rz_xbar_rsp_cu := M4 M6
 PNR_PINS_V_rz_xbar_rsp_cu := M5 M7
 PNR_PINS_H_rz_xbar_2x1 := M4 M6
 PNR_PINS_V_rz_xbar_2x1 := M5 M7
+PNR_PINS_H_rz_l2_row_stage := M4 M6
+PNR_PINS_V_rz_l2_row_stage := M5 M7
+PNR_PINS_H_rz_l2_tag_stage := M4 M6
+PNR_PINS_V_rz_l2_tag_stage := M5 M7
+PNR_PINS_H_rz_l2_exec_stage := M4 M6
+PNR_PINS_V_rz_l2_exec_stage := M5 M7
 
 # Detailed routing takes the most memory of any step, and it grows with the
 # wire. These runs went over 7 GB in it (the crossbar at 2x1 over 10 GB),
