@@ -92,6 +92,7 @@ PNR_PINS_V_rz_l2_exec_stage := M5 M7
 # wire. These runs went over 7 GB in it (the crossbar at 2x1 over 10 GB),
 # so they get a larger cap and take the big-run lock below, one at a time.
 PNR_MEM_rz_xbar_2x1 := 14
+PNR_MEM_rz_xbar_rsp_cu := 14
 PNR_MEM_rz_mem_port := 14
 PNR_MEM_rz_l2_data := 14
 PNR_MEM_rz_l2_mshr := 14
