@@ -375,157 +375,160 @@ metrics (``6_report.json``), the detailed router's violation report
 whose largest peak memory it gives, into one line per run. A missing
 report, a missing figure or a line it cannot parse fails the run.
 
-The first runs of ``rz_ctrl`` and ``rz_l2_walk_turn`` used ``PNR_CORES=3``
-and ran alone in our tree. The first run of ``rz_ctrl`` was made before the
-shared budget existed and used the 30% rule for every port, with no clock
-uncertainty and no ABC delay target, and so did the first run of
-``rz_l2_walk_turn``. The machine was shared with other heavy jobs (a load
-average of 25 to 33 on 8 cores during the second ``rz_ctrl`` run), so the
-run times say little about the flow itself.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Why this size
-     - Port budget
-     - Flow time
-     - Router violations by iteration
-   * - ``rz_ctrl``, first run
-     - the control block at its default configuration, about 4,000 cells
-     - 30% rule
-     - 22 min
-     - 1,230, 166, 78, 0
-   * - ``rz_ctrl``
-     - the same, with the shared budget
-     - ``syn/budget.tcl``
-     - 59 min
-     - 1,091, 128, 72, 0
-   * - ``rz_l2_walk_turn``, first run
-     - the smallest part of the L2 bank at its default size, 700 cells
-     - 30% rule
-     - 14 min
-     - 120, 0
-   * - ``rz_l2_walk_turn``
-     - the same, with the clock uncertainty and ABC target
-     - 30% rule
-     - 7 min
-     - 120, 0
-
-The lines printed by ``syn/pnr_report.py`` for these runs, before it gave
-the time and memory:
-
-.. code-block:: text
-
-   rz_ctrl: cells 4137 area 428.7 um2 utilization 49.1% WC setup 416.3 hold 5.7 BC setup 729.9 hold 36.2 ps drc 0 unrouted 0 PASS
-   rz_ctrl: cells 4363 area 444.9 um2 utilization 51.0% WC setup 99.7 hold 2.5 BC setup 438.6 hold 9.4 ps drc 0 unrouted 0 PASS
-   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 634.5 hold 13.5 BC setup 835.1 hold 38.1 ps drc 0 unrouted 0 PASS
-   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 13.5 BC setup 795.1 hold 38.1 ps drc 0 unrouted 0 PASS
-
-The cell counts include the tap and tie cells but not the fill cells. With
-the shared budget, the worst setup path of ``rz_ctrl`` at WC is the
-recovery check from ``rst_ni`` to a configuration register, because the
-budget leaves the reset input only part of the cycle.
-
-The runs of the plan so far were made with ``PNR_CORES=4`` under
-``syn/memcap.sh 16``, one at a time, each in a fresh copy of this tree.
-Other builds ran beside them, with a load average of 27 to 51 on 8 cores and
-the memory often full, so single steps took up to seven minutes to read
-their libraries and the flow times are several times what the flow needs on
-its own. These lines come from ``make pnr-report`` (``syn/pnr_report.py``)
-in the run's copy:
-
-.. code-block:: text
-
-   rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 22.7 BC setup 876.9 hold 34.6 ps drc 0 unrouted 0 time 8 min peak 1.2 GB PASS
-   rz_l1_sequencer: cells 797 area 56.9 um2 utilization 10.7% WC setup 355.7 hold 56.6 BC setup 689.6 hold 53.1 ps drc 0 unrouted 0 time 27 min peak 1.3 GB PASS
-   rz_reset_sync: cells 82 area 3.4 um2 utilization 3.8% WC setup 1518.0 hold 48.1 BC setup 1622.3 hold 32.9 ps drc 0 unrouted 0 time 5 min peak 0.9 GB PASS
-
-These three runs, like the two above, timed their ports from the clock
-port, before ``syn/pnr/repair.tcl`` moved the reference to the clock tree.
-That is pessimistic for inputs and for output setup, but it makes output
-hold look better by the tree's insertion delay.
-
-All five were run again with the current files and the four-way criterion,
-one at a time with ``PNR_CORES=2`` in a copy of the tree, beside test builds
-on the same machine. ``rz_ctrl`` and ``rz_reset_sync`` ran on the RTL in
-which the control block has its own reset, and the other three on RTL that
-this change does not touch. The L1's sequencer lost its flops when its
-stage-1 registers moved into the array, the miss table and the WCB, so it
-has no clock sink, and ``syn/pnr/repair.tcl`` times such a part from the
-clock port. Every run passed:
-
-.. code-block:: text
-
-   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 84.6 BC setup 795.1 hold 27.8 ps drc 0 unrouted 0 time 2 min peak 1.1 GB PASS
-   rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 72.5 BC setup 876.9 hold 11.5 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
-   rz_l1_sequencer: cells 2559 area 235.6 um2 utilization 10.4% WC setup 113.9 hold 56.6 BC setup 576.5 hold 53.1 ps drc 0 unrouted 0 time 3 min peak 1.3 GB PASS
-   rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 1 min peak 0.9 GB PASS
-   rz_ctrl: cells 5278 area 753.1 um2 utilization 46.2% WC setup 422.8 hold 5.6 BC setup 511.7 hold 15.6 ps drc 0 unrouted 0 time 11 min peak 3.1 GB PASS
-
-The L1's sequencer compares both registered WCB candidates since the L1's
-timing changes, which nearly doubled it, and its layout was run again in
-the same way on that RTL (``make pnr PNR_RUNS=rz_l1_sequencer
-PNR_CORES=2``). It passes:
-
-.. code-block:: text
-
-   rz_l1_sequencer: cells 4356 area 438.3 um2 utilization 9.7% WC setup 97.5 hold 56.6 BC setup 554.6 hold 53.1 ps drc 0 unrouted 0 time 20 min peak 1.7 GB PASS
-
-The other runs of the plan did not finish:
+Every figure below is a line of ``syn/pnr_report.py`` from the run's own
+copy of the tree, printed by ``make pnr-report PNR_RUNS=<run>`` or at the
+end of ``make pnr``. The runs were made on a machine shared with synthesis,
+test builds and the other layout runs (load averages of 15 to 40 on 8
+cores), so the times say little about the flow itself. Unless the table
+says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
+(``PNR_WRAP="syn/memcap.sh 7"``), with at most two of our runs at a time.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``rz_xbar_rsp_cu``
-     - Stopped in pin placement at 40% utilization with 4,787 pins for
-       3,820 places. Its utilization is now 17% and it has not been run
-       again.
+     - Made with
    * - ``rz_l2_rsp_port``
-     - Killed by signal 9 in the first detailed routing iteration after
-       36 minutes, at 2.4 GB, while the machine had no free memory. Our cap
-       was not reached, so this was not a fault of the part. Not run again.
-   * - ``rz_l1_fill``, first run
-     - Stopped in CTS at the resizer's cap on hold buffers (888) with the
-       RAM's data inputs still 30 ps short of hold. The inputs were timed
-       from the clock port and so came early by the tree's latency, which
-       is why the port delays now follow the tree.
+     - pass
+     - ``make pnr PNR_CORES=2`` under a 10 GB cap, on the RTL before the
+       crossbar column's registered picks (which do not touch it)
+   * - ``rz_l2_walk``
+     - pass
+     - the same run as ``rz_l2_rsp_port``
+   * - ``rz_l2_decide``
+     - fails setup at WC by 337.2 ps, a path from an input to an output
+       (see below)
+     - ``make pnr-rz_l2_decide``
+   * - ``rz_l2_wb_queue``
+     - pass
+     - ``make pnr PNR_RUNS=rz_l2_wb_queue``
    * - ``rz_l1_fill``
-     - Passed CTS without a hold buffer and stopped in global routing with
-       congestion (10,128 overflows, on M4 and M6 most of all) in a 3 um
-       strip between the die edge and the RAM macro. The RAM takes its
-       write data straight from the part's ports and gives its read data
-       straight to them. The macro placer put the macro at the left edge
-       with its pins facing it, the pin placer put 1,030 of the 1,047 pins
-       there, and every port buffer sat in the core beyond the macro, so
-       about 2,000 nets ran around the macro and back. The run is now made
-       without port buffers (``PNR_DONT_BUFFER_PORTS_rz_l1_fill``), which
-       has not been tried yet.
-   * - ``rz_xbar_2x1``, first run
-     - Stopped in CTS at the resizer's cap with 6,355 hold buffers and
-       hold still short by up to 225 ps at the crosspoints' storage flops,
-       for the same reason as the first ``rz_l1_fill`` run. A push flit
-       goes from the port straight into the storage flops, and the minimum
-       input delay of the budget (30 ps) counted from the clock port left
-       the whole tree's latency to be made up by buffers.
-   * - ``rz_xbar_2x1``, second run
-     - Stopped in CTS when the port delays were set again from the tree,
-       because the power grid had added VDD and VSS as ports and
-       ``rz_budget_apply`` found no budget for them. ``syn/pnr/ports.tcl``
-       now leaves power and ground ports out.
+     - pass
+     - the same run as ``rz_l2_rsp_port``, without port buffers
+   * - ``rz_l1_respond``
+     - pass
+     - ``make pnr-rz_l1_respond`` in the tree of the L1's layout runs
 
-A third run of ``rz_xbar_2x1``, with that change, has no result here yet.
+.. code-block:: text
 
-The RAM views have thus been read by every step up to global routing
-(``rz_l1_fill``) but not yet carried through a whole run, so the runs with
-RAMs (``rz_mem_port`` and the L1's and the bank's RAM parts) wait on a
-passing ``rz_l1_fill``. The plan's remaining runs, in order, are
-``rz_l2_rsp_port``, ``rz_l2_walk``, ``rz_l1_fill``,
-``rz_mem_port``, then ``rz_l2_decide`` through ``rz_l1_issue`` as listed in
-``PNR_RUNS``. No run of the plan has a failing timing path yet, so there
-is none to report to the units' designers.
+   rz_l2_rsp_port: cells 4380 area 533.6 um2 utilization 25.3% WC setup 324.6 hold 77.7 BC setup 675.8 hold 11.4 ps drc 0 unrouted 0 time 35 min peak 2.2 GB PASS
+   rz_l2_walk: cells 6178 area 685.4 um2 utilization 26.6% WC setup 816.5 hold 77.6 BC setup 893.5 hold 11.1 ps drc 0 unrouted 0 time 17 min peak 2.8 GB PASS
+   rz_l2_decide: cells 9260 area 819.8 um2 utilization 16.1% WC setup -337.2 hold 57.0 BC setup 320.8 hold 53.4 ps drc 0 unrouted 0 time 54 min peak 2.4 GB FAIL WC setup
+   rz_l2_wb_queue: cells 16309 area 2283.0 um2 utilization 43.2% WC setup 906.3 hold 82.6 BC setup 1328.0 hold 15.4 ps drc 0 unrouted 0 time 41 min peak 6.0 GB PASS
+   rz_l1_fill: cells 4465 area 1144.5 um2 utilization 7.6% WC setup 1188.2 hold 64.5 BC setup 1476.9 hold 15.7 ps drc 0 unrouted 0 time 39 min peak 1.9 GB PASS
+   rz_l1_respond: cells 9517 area 937.1 um2 utilization 10.7% WC setup 326.1 hold 81.1 BC setup 628.3 hold 22.6 ps drc 0 unrouted 0 time 57 min peak 5.8 GB PASS
+
+The decision part ``rz_l2_decide`` has no flop, and its worst path runs
+from ``req_i[611]`` (an address bit of the request) through the tag
+compare, the hit and way pick and the line-state logic to
+``line_state_o[1]``. It has 26 cells, 8 of them buffers, and takes
+1,294 ps from port to port, while the 30% rule leaves 960 ps. It missed by
+72 ps already before placement, with no wires. The setup repair after CTS
+stayed at about -317 ps from its 380th iteration to its 1,890th in a first
+run, so the run now stops that repair after 300 iterations
+(``PNR_REPAIR_ITERATIONS_rz_l2_decide``). The path has gone to the bank's
+designers. It is the only miss so far that comes from the RTL, and it
+fails only because it runs from an input to an output through a part
+without a flop.
+
+These runs did not finish:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What happened
+   * - ``rz_xbar_rsp_cu``
+     - Stopped at the 7 GB cap in detailed routing twice. At 17%
+       utilization with its pins on M4 and M5 it went over early in the
+       router's first iteration. On the current RTL, with its pins on four
+       layers at 45%, it met timing after CTS (WC setup +834.8 ps) and went
+       over at 70% of the first iteration. It now has the 14 GB cap, which
+       has not been tried.
+   * - ``rz_xbar_2x1``
+     - On the RTL before the crossbar column's registered picks, with the
+       power ports left out of the budget, it passed CTS (WC setup
+       +385.1 ps) and global routing and was stopped at a 10 GB cap at 70%
+       of the router's first iteration. It now has its pins on four layers
+       at 50% utilization and the 14 GB cap, which have not been tried on
+       any RTL.
+   * - ``rz_mem_port``
+     - Met timing after global routing (WC setup +206.5 ps) and was
+       stopped at the 7 GB cap early in the router's first iteration. It
+       now has the 14 GB cap, which has not been tried.
+
+The detailed router's memory grew with the wire that global routing left
+it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Wire after global routing
+     - Router's memory
+   * - ``rz_l1_fill``
+     - 17 mm
+     - 1.9 GB, finished
+   * - ``rz_l2_rsp_port``
+     - 22 mm
+     - 2.2 GB, finished
+   * - ``rz_l2_walk``
+     - 31 mm
+     - 2.6 GB, finished
+   * - ``rz_l2_decide``
+     - 77 mm
+     - 2.4 GB, finished
+   * - ``rz_l2_wb_queue``
+     - 78 mm
+     - 5.4 GB, finished
+   * - ``rz_l1_respond``
+     - 88 mm
+     - 5.6 GB, finished
+   * - ``rz_xbar_2x1``
+     - 208 mm
+     - 8.9 GB at 70% of the first iteration, then over 10 GB
+   * - ``rz_xbar_rsp_cu``, four pin layers
+     - 217 mm
+     - 6.8 GB at 60% of the first iteration, then over 7 GB
+   * - ``rz_xbar_rsp_cu``, two pin layers
+     - 290 mm
+     - 5.2 GB at 10% of the first iteration, then over 7 GB
+   * - ``rz_mem_port``
+     - 366 mm
+     - 5.6 GB at 10% of the first iteration, then over 7 GB
+
+The memory rises with the wire, but loosely, since ``rz_l2_wb_queue``
+needed more than twice the memory of ``rz_l2_decide`` for the same wire. So
+the 14 GB cap of the large runs is a guess from this table, not a
+measurement. The bank's large parts
+(``rz_l2_data``, ``rz_l2_mshr``, ``rz_l2_tags``, ``rz_l2_rsp_queue``)
+carry that cap because they are larger than ``rz_mem_port``.
+
+The runs that passed before the changes above, and whose RTL and settings
+have not changed since, were not run again. Their lines, with the port
+delays taken from the clock tree, are:
+
+.. code-block:: text
+
+   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 84.6 BC setup 795.1 hold 27.8 ps drc 0 unrouted 0 time 2 min peak 1.1 GB PASS
+   rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 72.5 BC setup 876.9 hold 11.5 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
+   rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 1 min peak 0.9 GB PASS
+   rz_ctrl: cells 5278 area 753.1 um2 utilization 46.2% WC setup 422.8 hold 5.6 BC setup 511.7 hold 15.6 ps drc 0 unrouted 0 time 11 min peak 3.1 GB PASS
+   rz_l1_sequencer: cells 4356 area 438.3 um2 utilization 9.7% WC setup 97.5 hold 56.6 BC setup 554.6 hold 53.1 ps drc 0 unrouted 0 time 20 min peak 1.7 GB PASS
+
+The L1's sequencer has no flop, so it has no clock tree and its ports are
+timed from the clock port, which is exact there. With the shared budget,
+the worst setup path of ``rz_ctrl`` at WC is the recovery check from
+``rst_ni`` to a configuration register.
+
+Of our runs, ``rz_l2_req_input``, ``rz_scope_detector_4x2x64``,
+``rz_l2_exec_stage``, ``rz_l2_rsp_queue``, ``rz_l2_tags``, ``rz_l2_mshr``
+and ``rz_l2_data`` have not been run yet, nor ``rz_xbar_2x1`` and
+``rz_xbar_rsp_cu`` under their current settings. A whole ``make pnr`` has
+not been run with the parallel jobs, so its total time is not known. The
+L1's parts other than those above are taken through the flow in a
+separate tree, and their lines are not here yet.
 
 Netlist simulation
 ------------------
