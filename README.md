@@ -230,28 +230,36 @@ one `syn/pnr/config.mk` and one SDC, with `CORNERS = WC BC` and separate
 minimum and maximum port delays from the same budget rule, and
 `syn/pnr_report.py` prints one line per run. A run passes with every net
 routed, no DRC violation from the detailed router, and no negative setup or
-hold slack at either corner. `doc/layout.rst` describes it. The runs below
-were made with `make pnr PNR_CORES=2` on this RTL, one at a time, and each
-timed its ports from the clock tree.
+hold slack at either corner. The runs go in parallel, each under a memory
+cap, and `doc/layout.rst` describes the flow, the plan and every run. Each
+run below timed its ports from the clock tree. Rows marked "earlier" were
+made before the latest flow changes, which do not touch their settings or
+their RTL.
 
-| Run | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| `rz_ctrl` | default | 5,278 | +422.8 ps | +5.6 ps | +511.7 ps | +15.6 ps | 0 | 0 | pass |
-| `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +84.6 ps | +795.1 ps | +27.8 ps | 0 | 0 | pass |
-| `rz_l1_drain` | default | 252 | +778.0 ps | +72.5 ps | +876.9 ps | +11.5 ps | 0 | 0 | pass |
-| `rz_l1_sequencer` | default | 4,356 | +97.5 ps | +56.6 ps | +554.6 ps | +53.1 ps | 0 | 0 | pass, port delays from the clock port (no clock sink) |
-| `rz_reset_sync` | default | 109 | +939.2 ps | +21.3 ps | +1,019.0 ps | +22.7 ps | 0 | 0 | pass |
+| Run | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `rz_ctrl` | default | 5,278 | +422.8 ps | +5.6 ps | +511.7 ps | +15.6 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_ctrl` |
+| `rz_reset_sync` | default | 109 | +939.2 ps | +21.3 ps | +1,019.0 ps | +22.7 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_reset_sync` |
+| `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +84.6 ps | +795.1 ps | +27.8 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_l2_walk_turn` |
+| `rz_l2_rsp_port` | default, placeholder port budget | 4,380 | +324.6 ps | +77.7 ps | +675.8 ps | +11.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS="rz_l2_rsp_port ..."` |
+| `rz_l2_walk` | default, placeholder port budget | 6,178 | +816.5 ps | +77.6 ps | +893.5 ps | +11.1 ps | 0 | 0 | pass | the same |
+| `rz_l2_wb_queue` | default, placeholder port budget | 16,309 | +906.3 ps | +82.6 ps | +1,328.0 ps | +15.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_l2_wb_queue` |
+| `rz_l2_decide` | default, placeholder port budget | 9,260 | -337.2 ps | +57.0 ps | +320.8 ps | +53.4 ps | 0 | 0 | fail, an input-to-output path | `make pnr-rz_l2_decide` |
+| `rz_l1_drain` | default | 252 | +778.0 ps | +72.5 ps | +876.9 ps | +11.5 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_l1_drain` |
+| `rz_l1_sequencer` | default | 4,356 | +97.5 ps | +56.6 ps | +554.6 ps | +53.1 ps | 0 | 0 | pass (earlier), port delays from the clock port (no clock sink) | `make pnr PNR_RUNS=rz_l1_sequencer` |
+| `rz_l1_fill` | default, no port buffers | 4,465 | +1,188.2 ps | +64.5 ps | +1,476.9 ps | +15.7 ps | 0 | 0 | pass | `make pnr PNR_RUNS="rz_l1_fill ..."` |
+| `rz_l1_respond` | default | 9,517 | +326.1 ps | +81.1 ps | +628.3 ps | +22.6 ps | 0 | 0 | pass | `make pnr-rz_l1_respond` |
 
-`doc/layout.rst` plans the runs that take every module through the flow in
-pieces of at most about 60,000 cells (`PNR_RUNS` in `syn/pnr.mk`), with the
-RAMs as fakeram-style macros whose views `syn/pnr/rams.py` makes per run.
-The L1's sequencer has no flop, so it has no clock tree and its ports are
-timed from the clock port, which is exact there. Of the others,
-`rz_xbar_rsp_cu` stopped in pin placement (more pins than the die edge at
-40% utilization, since lowered), `rz_l2_rsp_port` was stopped for lack of
-memory in detailed routing, `rz_l1_fill` (the first run with a RAM macro)
-failed global routing around its macro, and the crossbar at 2x1 stopped in
-clock tree synthesis twice; the rest have not been run.
+The decision part `rz_l2_decide` has no flop, and its worst path runs from
+the request's address through the tag compare to the line state, 1,294 ps
+from port to port against the 960 ps that the parts' placeholder rule
+leaves. That path has gone to the bank's designers. The crossbar CU row
+`rz_xbar_rsp_cu`, the crossbar at 2x1 and `rz_mem_port` met timing after
+CTS or global routing but were stopped at their memory cap (7 or 10 GB) in
+detailed routing, whose memory grows with the routed wire. They now have a
+14 GB cap under a lock, which has not been tried. The bank's other parts
+and the detector slice have not been run, and neither has a whole
+`make pnr`.
 
 The netlist of the 2x1x64 build (723,323 cells, 27 RAM macros with the
 project's own models in `dv/gls/rz_gls_rams.v`) leaves reset from X with
@@ -295,8 +303,10 @@ has not been shown on this netlist.
   L1 test `atomic_behind_reserved` covers the atomic's own hazard, but a
   copy of the sequencer that drops the hazard of the line it closes still
   passes it.
-- Five small parts pass `make pnr` under the four-way criterion, and no
-  unit or large part has. The netlist checks passed
+- Ten parts pass `make pnr` under the four-way criterion, and no unit or
+  large part has. The bank's decision part fails setup at WC, and the
+  runs of the crossbar and the memory port went over their memory cap in
+  detailed routing. The netlist checks passed
   on a netlist of the RTL before the L1 and the bank were retimed, and the
   forced-X run of the reset bench has not finished (see Synthesis and
   layout). The release waits for these.
