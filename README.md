@@ -303,8 +303,8 @@ has not been shown on this netlist.
   L1 test `atomic_behind_reserved` covers the atomic's own hazard, but a
   copy of the sequencer that drops the hazard of the line it closes still
   passes it.
-- Ten parts pass `make pnr` under the four-way criterion, and no unit or
-  large part has. The bank's decision part fails setup at WC, and the
+- Ten runs pass `make pnr` under the four-way criterion, and `rz_ctrl` is
+  the only whole unit among them. No part over 17,000 cells has passed. The bank's decision part fails setup at WC, and the
   runs of the crossbar and the memory port went over their memory cap in
   detailed routing. The netlist checks passed
   on a netlist of the RTL before the L1 and the bank were retimed, and the
