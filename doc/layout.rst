@@ -84,6 +84,9 @@ A run is configured with make variables named after it:
    * - ``PNR_PINS_H_<run>``, ``PNR_PINS_V_<run>``
      - M4, M5
      - layers of the horizontal and vertical pins
+   * - ``PNR_ROUTE_CORES_<run>``
+     - ``PNR_CORES``
+     - threads of detailed routing and the steps after it
    * - ``PNR_REPAIR_ITERATIONS_<run>``
      - none
      - cap on the iterations of each timing repair after CTS
@@ -117,7 +120,11 @@ example, ``rz_xbar_rsp_cu`` at 17% utilization had 290 mm of wire and went over
 7 GB early in the router's first iteration, with three threads and again
 with one. With its pins on four layers (M4 and M6 horizontal, M5 and M7
 vertical) the same edge holds twice the pins, so the die can have about a
-third of the area.
+third of the area. A run is made in two parts, up to global routing and
+then on to ``finish``, so that the router can have fewer threads than the
+steps before it. The L1's response part went over 7 GB in the router with
+three threads and peaked at 5.8 GB with one, in a run resumed at the
+router in the tree of the L1's layout runs.
 
 RAM macros
 ----------

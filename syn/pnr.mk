@@ -28,6 +28,7 @@ pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
 pnr_pins_h = $(or $(PNR_PINS_H_$(1)),M4)
 pnr_pins_v = $(or $(PNR_PINS_V_$(1)),M5)
 pnr_mem = $(or $(PNR_MEM_$(1)),$(PNR_MEM))
+pnr_route_cores = $(or $(PNR_ROUTE_CORES_$(1)),$(PNR_CORES))
 
 # Units at a reduced size, through the lint wrappers with integer parameters
 PNR_UNIT_rz_xbar_2x1 := rz_xbar_build
@@ -112,6 +113,11 @@ PNR_JOBS := $(shell awk -v cores=$$(nproc) -v threads=$(PNR_CORES) -v cap=$(PNR_
 endif
 pnr_wrap = $(or $(PNR_WRAP),$(if $(PNR_MEM_$(1)),flock $(PNR_BIG_LOCK)) $(CURDIR)/syn/memcap.sh $(call pnr_mem,$(1)))
 
+# The router's memory also grows with its threads in some parts. The L1's
+# response part went over 7 GB with three threads and peaked at 5.8 GB with
+# one, so these parts route with one thread (PNR_ROUTE_CORES_<run>).
+PNR_ROUTE_CORES_rz_l1_respond := 1
+
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 
 # The flow gets a clean environment, because the flags of this make and its
@@ -121,7 +127,7 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm $(call
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	WORK_HOME=$(PNR_DIR)/$(1) \
-	NUM_CORES=$(PNR_CORES) \
+	NUM_CORES=$(or $(2),$(PNR_CORES)) \
 	PNR_ROOT=$(CURDIR) \
 	PNR_RUN=$(1) \
 	PNR_UNIT=$(call pnr_unit,$(1)) \
@@ -158,7 +164,8 @@ pnr-%:
 	@$(CURDIR)/syn/pnr/rams.py $(PNR_DIR)/$*/rams $(call pnr_unit,$*) "$(PNR_PARAMS_$*)" \
 	  $(call pnr_sources,$*) > $(PNR_DIR)/$*/rams.log 2>&1 || \
 	  { echo "pnr $* RAM views failed (see $(PNR_DIR)/$*/rams.log)"; exit 1; }
-	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) finish >> $(PNR_DIR)/$*/flow.log 2>&1 || \
+	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) grt >> $(PNR_DIR)/$*/flow.log 2>&1 && \
+	  $(call pnr_flow,$*,$(call pnr_route_cores,$*)) finish >> $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { echo "pnr $* failed (see $(PNR_DIR)/$*/flow.log)"; exit 1; }
 	@cd $(PNR_DIR)/$* && $(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
 	  RUN_LOG_NAME_STEM=signoff run > $(PNR_DIR)/$*/signoff.log 2>&1 || \
