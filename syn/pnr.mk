@@ -90,11 +90,15 @@ PNR_PINS_H_rz_l2_exec_stage := M4 M6
 PNR_PINS_V_rz_l2_exec_stage := M5 M7
 
 # Detailed routing takes the most memory of any step, and it grows with the
-# wire. These runs went over 7 GB in it (the crossbar at 2x1 over 10 GB),
-# so they get a larger cap and take the big-run lock below, one at a time.
+# wire. The crossbar runs, the memory port and the bank's row stage went
+# over 7 GB in it (the crossbar at 2x1 over 10 GB), and the bank's larger
+# parts are expected to, so they get a larger cap and take the big-run lock
+# below, one at a time.
 PNR_MEM_rz_xbar_2x1 := 14
 PNR_MEM_rz_xbar_rsp_cu := 14
 PNR_MEM_rz_mem_port := 14
+PNR_MEM_rz_l2_row_stage := 14
+PNR_MEM_rz_l2_exec_stage := 14
 PNR_MEM_rz_l2_data := 14
 PNR_MEM_rz_l2_mshr := 14
 PNR_MEM_rz_l2_tags := 14
