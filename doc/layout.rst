@@ -460,6 +460,11 @@ These runs did not finish:
        of the router's first iteration. It now has its pins on four layers
        at 50% utilization and the 14 GB cap, which have not been tried on
        any RTL.
+   * - ``rz_l2_row_stage``
+     - With its 4,635 pins on four layers at 15% utilization, it met timing
+       after global routing (WC setup +856.2 ps) and was stopped at the
+       7 GB cap at 70% of the router's first iteration. It now has the
+       14 GB cap, which has not been tried.
    * - ``rz_mem_port``
      - Met timing after global routing (WC setup +206.5 ps) and was
        stopped at the 7 GB cap early in the router's first iteration. It
@@ -492,6 +497,9 @@ it:
    * - ``rz_l1_respond``
      - 88 mm
      - 5.6 GB, finished
+   * - ``rz_l2_row_stage``, four pin layers
+     - 161 mm
+     - 6.6 GB at 60% of the first iteration, then over 7 GB
    * - ``rz_xbar_2x1``
      - 208 mm
      - 8.9 GB at 70% of the first iteration, then over 10 GB
@@ -510,7 +518,8 @@ needed more than twice the memory of ``rz_l2_decide`` for the same wire. So
 the 14 GB cap of the large runs is a guess from this table, not a
 measurement. The bank's large parts
 (``rz_l2_data``, ``rz_l2_mshr``, ``rz_l2_tags``, ``rz_l2_rsp_queue``)
-carry that cap because they are larger than ``rz_mem_port``.
+and the execute stage carry that cap because they are larger than
+``rz_mem_port`` and ``rz_l2_row_stage``.
 
 The runs that passed before the changes above, and whose RTL and settings
 have not changed since, were not run again. Their lines, with the port
@@ -529,8 +538,7 @@ timed from the clock port, which is exact there. With the shared budget,
 the worst setup path of ``rz_ctrl`` at WC is the recovery check from
 ``rst_ni`` to a configuration register.
 
-Of our runs, ``rz_l2_req_input``, ``rz_scope_detector_4x2x64``,
-``rz_l2_exec_stage``, ``rz_l2_rsp_queue``, ``rz_l2_tags``, ``rz_l2_mshr``
+Of our runs, ``rz_l2_req_input``, ``rz_l2_exec_stage``, ``rz_l2_rsp_queue``, ``rz_l2_tags``, ``rz_l2_mshr``
 and ``rz_l2_data`` have not been run yet, nor ``rz_xbar_2x1`` and
 ``rz_xbar_rsp_cu`` under their current settings. A whole ``make pnr`` has
 not been run with the parallel jobs, so its total time is not known. The
