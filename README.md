@@ -254,11 +254,11 @@ The decision part `rz_l2_decide` has no flop, and its worst path runs from
 the request's address through the tag compare to the line state, 1,294 ps
 from port to port against the 960 ps that the parts' placeholder rule
 leaves. That path has gone to the bank's designers. The crossbar CU row
-`rz_xbar_rsp_cu`, the crossbar at 2x1 and `rz_mem_port` met timing after
-CTS or global routing but were stopped at their memory cap (7 or 10 GB) in
-detailed routing, whose memory grows with the routed wire. They now have a
-14 GB cap under a lock, which has not been tried. The bank's other parts
-and the detector slice have not been run, and neither has a whole
+`rz_xbar_rsp_cu`, the crossbar at 2x1, `rz_mem_port` and the bank's row
+stage met timing after CTS or global routing but were stopped at their
+memory cap (7 or 10 GB) in detailed routing, whose memory grows with the
+routed wire. They now have a 14 GB cap under a lock, which has not been
+tried. The bank's other parts have not been run, and neither has a whole
 `make pnr`.
 
 The netlist of the 2x1x64 build (723,323 cells, 27 RAM macros with the
