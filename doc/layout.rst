@@ -410,6 +410,9 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
    * - ``rz_l2_wb_queue``
      - pass
      - ``make pnr PNR_RUNS=rz_l2_wb_queue``
+   * - ``rz_l2_tag_stage``
+     - pass, with its 4,765 pins on four layers at 20% utilization
+     - ``make pnr PNR_RUNS=rz_l2_tag_stage``
    * - ``rz_l1_fill``
      - pass
      - the same run as ``rz_l2_rsp_port``, without port buffers
@@ -423,6 +426,7 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
    rz_l2_walk: cells 6178 area 685.4 um2 utilization 26.6% WC setup 816.5 hold 77.6 BC setup 893.5 hold 11.1 ps drc 0 unrouted 0 time 17 min peak 2.8 GB PASS
    rz_l2_decide: cells 9260 area 819.8 um2 utilization 16.1% WC setup -337.2 hold 57.0 BC setup 320.8 hold 53.4 ps drc 0 unrouted 0 time 54 min peak 2.4 GB FAIL WC setup
    rz_l2_wb_queue: cells 16309 area 2283.0 um2 utilization 43.2% WC setup 906.3 hold 82.6 BC setup 1328.0 hold 15.4 ps drc 0 unrouted 0 time 41 min peak 6.0 GB PASS
+   rz_l2_tag_stage: cells 16327 area 1884.8 um2 utilization 24.7% WC setup 265.4 hold 67.2 BC setup 642.4 hold 8.3 ps drc 0 unrouted 0 time 69 min peak 6.3 GB PASS
    rz_l1_fill: cells 4465 area 1144.5 um2 utilization 7.6% WC setup 1188.2 hold 64.5 BC setup 1476.9 hold 15.7 ps drc 0 unrouted 0 time 39 min peak 1.9 GB PASS
    rz_l1_respond: cells 9517 area 937.1 um2 utilization 10.7% WC setup 326.1 hold 81.1 BC setup 628.3 hold 22.6 ps drc 0 unrouted 0 time 57 min peak 5.8 GB PASS
 
@@ -497,6 +501,9 @@ it:
    * - ``rz_l1_respond``
      - 88 mm
      - 5.6 GB, finished
+   * - ``rz_l2_tag_stage``, four pin layers
+     - 120 mm
+     - 6.2 GB, finished
    * - ``rz_l2_row_stage``, four pin layers
      - 161 mm
      - 6.6 GB at 60% of the first iteration, then over 7 GB

@@ -244,6 +244,7 @@ their RTL.
 | `rz_l2_rsp_port` | default, placeholder port budget | 4,380 | +324.6 ps | +77.7 ps | +675.8 ps | +11.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS="rz_l2_rsp_port ..."` |
 | `rz_l2_walk` | default, placeholder port budget | 6,178 | +816.5 ps | +77.6 ps | +893.5 ps | +11.1 ps | 0 | 0 | pass | the same |
 | `rz_l2_wb_queue` | default, placeholder port budget | 16,309 | +906.3 ps | +82.6 ps | +1,328.0 ps | +15.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_l2_wb_queue` |
+| `rz_l2_tag_stage` | default, placeholder port budget, pins on four layers | 16,327 | +265.4 ps | +67.2 ps | +642.4 ps | +8.3 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_l2_tag_stage` |
 | `rz_l2_decide` | default, placeholder port budget | 9,260 | -337.2 ps | +57.0 ps | +320.8 ps | +53.4 ps | 0 | 0 | fail, an input-to-output path | `make pnr-rz_l2_decide` |
 | `rz_l1_drain` | default | 252 | +778.0 ps | +72.5 ps | +876.9 ps | +11.5 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_l1_drain` |
 | `rz_l1_sequencer` | default | 4,356 | +97.5 ps | +56.6 ps | +554.6 ps | +53.1 ps | 0 | 0 | pass (earlier), port delays from the clock port (no clock sink) | `make pnr PNR_RUNS=rz_l1_sequencer` |
@@ -303,8 +304,8 @@ has not been shown on this netlist.
   L1 test `atomic_behind_reserved` covers the atomic's own hazard, but a
   copy of the sequencer that drops the hazard of the line it closes still
   passes it.
-- Ten runs pass `make pnr` under the four-way criterion, and `rz_ctrl` is
-  the only whole unit among them. No part over 17,000 cells has passed. The bank's decision part fails setup at WC, and the
+- Eleven runs pass `make pnr` under the four-way criterion, and `rz_ctrl` is
+  the only whole unit among them. No run over 17,000 cells has passed. The bank's decision part fails setup at WC, and the
   runs of the crossbar and the memory port went over their memory cap in
   detailed routing. The netlist checks passed
   on a netlist of the RTL before the L1 and the bank were retimed, and the
