@@ -503,7 +503,7 @@ it:
      - 5.6 GB, finished
    * - ``rz_l2_tag_stage``, four pin layers
      - 120 mm
-     - 6.2 GB, finished
+     - 6.3 GB, finished
    * - ``rz_l2_row_stage``, four pin layers
      - 161 mm
      - 6.6 GB at 60% of the first iteration, then over 7 GB
