@@ -410,6 +410,10 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
    * - ``rz_l2_wb_queue``
      - pass
      - ``make pnr PNR_RUNS=rz_l2_wb_queue``
+   * - ``rz_reset_sync``
+     - pass, the first run made up to global routing and then on to
+       ``finish``, with the same figures as before
+     - ``make pnr PNR_RUNS=rz_reset_sync``
    * - ``rz_l2_tag_stage``
      - pass, with its 4,765 pins on four layers at 20% utilization
      - ``make pnr PNR_RUNS=rz_l2_tag_stage``
@@ -427,6 +431,7 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
    rz_l2_decide: cells 9260 area 819.8 um2 utilization 16.1% WC setup -337.2 hold 57.0 BC setup 320.8 hold 53.4 ps drc 0 unrouted 0 time 54 min peak 2.4 GB FAIL WC setup
    rz_l2_wb_queue: cells 16309 area 2283.0 um2 utilization 43.2% WC setup 906.3 hold 82.6 BC setup 1328.0 hold 15.4 ps drc 0 unrouted 0 time 41 min peak 6.0 GB PASS
    rz_l2_tag_stage: cells 16327 area 1884.8 um2 utilization 24.7% WC setup 265.4 hold 67.2 BC setup 642.4 hold 8.3 ps drc 0 unrouted 0 time 69 min peak 6.3 GB PASS
+   rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
    rz_l1_fill: cells 4465 area 1144.5 um2 utilization 7.6% WC setup 1188.2 hold 64.5 BC setup 1476.9 hold 15.7 ps drc 0 unrouted 0 time 39 min peak 1.9 GB PASS
    rz_l1_respond: cells 9517 area 937.1 um2 utilization 10.7% WC setup 326.1 hold 81.1 BC setup 628.3 hold 22.6 ps drc 0 unrouted 0 time 57 min peak 5.8 GB PASS
 
@@ -536,7 +541,6 @@ delays taken from the clock tree, are:
 
    rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 84.6 BC setup 795.1 hold 27.8 ps drc 0 unrouted 0 time 2 min peak 1.1 GB PASS
    rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 72.5 BC setup 876.9 hold 11.5 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
-   rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 1 min peak 0.9 GB PASS
    rz_ctrl: cells 5278 area 753.1 um2 utilization 46.2% WC setup 422.8 hold 5.6 BC setup 511.7 hold 15.6 ps drc 0 unrouted 0 time 11 min peak 3.1 GB PASS
    rz_l1_sequencer: cells 4356 area 438.3 um2 utilization 9.7% WC setup 97.5 hold 56.6 BC setup 554.6 hold 53.1 ps drc 0 unrouted 0 time 20 min peak 1.7 GB PASS
 

@@ -239,7 +239,7 @@ their RTL.
 | Run | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result | Target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `rz_ctrl` | default | 5,278 | +422.8 ps | +5.6 ps | +511.7 ps | +15.6 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_ctrl` |
-| `rz_reset_sync` | default | 109 | +939.2 ps | +21.3 ps | +1,019.0 ps | +22.7 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_reset_sync` |
+| `rz_reset_sync` | default | 109 | +939.2 ps | +21.3 ps | +1,019.0 ps | +22.7 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_reset_sync` |
 | `rz_l2_walk_turn` | default, placeholder port budget | 699 | +594.5 ps | +84.6 ps | +795.1 ps | +27.8 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_l2_walk_turn` |
 | `rz_l2_rsp_port` | default, placeholder port budget | 4,380 | +324.6 ps | +77.7 ps | +675.8 ps | +11.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS="rz_l2_rsp_port ..."` |
 | `rz_l2_walk` | default, placeholder port budget | 6,178 | +816.5 ps | +77.6 ps | +893.5 ps | +11.1 ps | 0 | 0 | pass | the same |
