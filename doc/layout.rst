@@ -549,12 +549,16 @@ timed from the clock port, which is exact there. With the shared budget,
 the worst setup path of ``rz_ctrl`` at WC is the recovery check from
 ``rst_ni`` to a configuration register.
 
-Of our runs, ``rz_l2_req_input``, ``rz_l2_exec_stage``, ``rz_l2_rsp_queue``, ``rz_l2_tags``, ``rz_l2_mshr``
-and ``rz_l2_data`` have not been run yet, nor ``rz_xbar_2x1`` and
-``rz_xbar_rsp_cu`` under their current settings. A whole ``make pnr`` has
-not been run with the parallel jobs, so its total time is not known. The
-L1's parts other than those above are taken through the flow in a
-separate tree, and their lines are not here yet.
+Of our runs, ``rz_l2_req_input``, ``rz_l2_exec_stage`` (now with its pins
+on four layers at 24% utilization), ``rz_l2_rsp_queue``, ``rz_l2_tags``,
+``rz_l2_mshr`` and ``rz_l2_data`` have not been run yet, nor
+``rz_xbar_2x1`` and ``rz_xbar_rsp_cu`` under their current settings. A run
+of ``rz_scope_detector_4x2x64`` was still in detailed routing (at 5.9 GB,
+80% of the router's second iteration) when we stopped it, so it has no
+result. A whole ``make pnr`` has not been run with the parallel jobs, so
+its total time is not known. The L1's parts other than those above are
+taken through the flow in a separate tree, and their lines are not here
+yet.
 
 Netlist simulation
 ------------------

@@ -259,8 +259,9 @@ leaves. That path has gone to the bank's designers. The crossbar CU row
 stage met timing after CTS or global routing but were stopped at their
 memory cap (7 or 10 GB) in detailed routing, whose memory grows with the
 routed wire. They now have a 14 GB cap under a lock, which has not been
-tried. The bank's other parts have not been run, and neither has a whole
-`make pnr`.
+tried. The detector slice at 4x2x64 was stopped in detailed routing
+without a result, the bank's other parts have not been run, and neither has
+a whole `make pnr`.
 
 The netlist of the 2x1x64 build (723,323 cells, 27 RAM macros with the
 project's own models in `dv/gls/rz_gls_rams.v`) leaves reset from X with
