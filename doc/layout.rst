@@ -414,6 +414,9 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
      - pass, the first run made up to global routing and then on to
        ``finish``, with the same figures as before
      - ``make pnr PNR_RUNS=rz_reset_sync``
+   * - ``rz_scope_detector_4x2x64``
+     - pass
+     - ``make pnr PNR_RUNS=rz_scope_detector_4x2x64``
    * - ``rz_l2_tag_stage``
      - pass, with its 4,765 pins on four layers at 20% utilization
      - ``make pnr PNR_RUNS=rz_l2_tag_stage``
@@ -430,6 +433,7 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
    rz_l2_walk: cells 6178 area 685.4 um2 utilization 26.6% WC setup 816.5 hold 77.6 BC setup 893.5 hold 11.1 ps drc 0 unrouted 0 time 17 min peak 2.8 GB PASS
    rz_l2_decide: cells 9260 area 819.8 um2 utilization 16.1% WC setup -337.2 hold 57.0 BC setup 320.8 hold 53.4 ps drc 0 unrouted 0 time 54 min peak 2.4 GB FAIL WC setup
    rz_l2_wb_queue: cells 16309 area 2283.0 um2 utilization 43.2% WC setup 906.3 hold 82.6 BC setup 1328.0 hold 15.4 ps drc 0 unrouted 0 time 41 min peak 6.0 GB PASS
+   rz_scope_detector_4x2x64: cells 19044 area 2481.1 um2 utilization 41.8% WC setup 627.9 hold 56.6 BC setup 823.8 hold 14.7 ps drc 0 unrouted 0 time 62 min peak 6.1 GB PASS
    rz_l2_tag_stage: cells 16327 area 1884.8 um2 utilization 24.7% WC setup 265.4 hold 67.2 BC setup 642.4 hold 8.3 ps drc 0 unrouted 0 time 69 min peak 6.3 GB PASS
    rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
    rz_l1_fill: cells 4465 area 1144.5 um2 utilization 7.6% WC setup 1188.2 hold 64.5 BC setup 1476.9 hold 15.7 ps drc 0 unrouted 0 time 39 min peak 1.9 GB PASS
@@ -552,10 +556,7 @@ the worst setup path of ``rz_ctrl`` at WC is the recovery check from
 Of our runs, ``rz_l2_req_input``, ``rz_l2_exec_stage`` (now with its pins
 on four layers at 24% utilization), ``rz_l2_rsp_queue``, ``rz_l2_tags``,
 ``rz_l2_mshr`` and ``rz_l2_data`` have not been run yet, nor
-``rz_xbar_2x1`` and ``rz_xbar_rsp_cu`` under their current settings. A run
-of ``rz_scope_detector_4x2x64`` was still in detailed routing (at 5.9 GB,
-80% of the router's second iteration) when we stopped it, so it has no
-result. A whole ``make pnr`` has not been run with the parallel jobs, so
+``rz_xbar_2x1`` and ``rz_xbar_rsp_cu`` under their current settings. A whole ``make pnr`` has not been run with the parallel jobs, so
 its total time is not known. The L1's parts other than those above are
 taken through the flow in a separate tree, and their lines are not here
 yet.

@@ -244,6 +244,7 @@ their RTL.
 | `rz_l2_rsp_port` | default, placeholder port budget | 4,380 | +324.6 ps | +77.7 ps | +675.8 ps | +11.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS="rz_l2_rsp_port ..."` |
 | `rz_l2_walk` | default, placeholder port budget | 6,178 | +816.5 ps | +77.6 ps | +893.5 ps | +11.1 ps | 0 | 0 | pass | the same |
 | `rz_l2_wb_queue` | default, placeholder port budget | 16,309 | +906.3 ps | +82.6 ps | +1,328.0 ps | +15.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_l2_wb_queue` |
+| `rz_scope_detector_4x2x64` | 4 CUs, 2 banks, 64 entries, 2 sync slots | 19,044 | +627.9 ps | +56.6 ps | +823.8 ps | +14.7 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_scope_detector_4x2x64` |
 | `rz_l2_tag_stage` | default, placeholder port budget, pins on four layers | 16,327 | +265.4 ps | +67.2 ps | +642.4 ps | +8.3 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_l2_tag_stage` |
 | `rz_l2_decide` | default, placeholder port budget | 9,260 | -337.2 ps | +57.0 ps | +320.8 ps | +53.4 ps | 0 | 0 | fail, an input-to-output path | `make pnr-rz_l2_decide` |
 | `rz_l1_drain` | default | 252 | +778.0 ps | +72.5 ps | +876.9 ps | +11.5 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_l1_drain` |
@@ -259,9 +260,8 @@ leaves. That path has gone to the bank's designers. The crossbar CU row
 stage met timing after CTS or global routing but were stopped at their
 memory cap (7 or 10 GB) in detailed routing, whose memory grows with the
 routed wire. They now have a 14 GB cap under a lock, which has not been
-tried. The detector slice at 4x2x64 was stopped in detailed routing
-without a result, the bank's other parts have not been run, and neither has
-a whole `make pnr`.
+tried. The bank's other parts have not been run, and neither has a whole
+`make pnr`.
 
 The netlist of the 2x1x64 build (723,323 cells, 27 RAM macros with the
 project's own models in `dv/gls/rz_gls_rams.v`) leaves reset from X with
@@ -305,8 +305,8 @@ has not been shown on this netlist.
   L1 test `atomic_behind_reserved` covers the atomic's own hazard, but a
   copy of the sequencer that drops the hazard of the line it closes still
   passes it.
-- Eleven runs pass `make pnr` under the four-way criterion, and `rz_ctrl` is
-  the only whole unit among them. No run over 17,000 cells has passed. The bank's decision part fails setup at WC, and the
+- Twelve runs pass `make pnr` under the four-way criterion, and `rz_ctrl` is
+  the only whole unit among them. No run over 20,000 cells has passed. The bank's decision part fails setup at WC, and the
   runs of the crossbar and the memory port went over their memory cap in
   detailed routing. The netlist checks passed
   on a netlist of the RTL before the L1 and the bank were retimed, and the
