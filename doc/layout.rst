@@ -13,11 +13,27 @@ Flow
 ----
 
 ``make pnr`` runs the flow in ``$FLOW_HOME`` up to ``finish`` once for each
-run in ``PNR_RUNS`` (by default every run of the plan below), one after the
-other, and then prints one line per run and fails if any run misses a
-criterion. ``make pnr-<run>`` takes one run through the flow, and
-``make pnr-report`` prints the lines of finished runs. Every run is driven
-by the same two files:
+run in ``PNR_RUNS`` (by default every run of the plan below), several at a
+time, and then prints one line per run and fails if any run misses a
+criterion. Each run takes one of make's job slots, and a run that fails
+does not stop the others. The runs are listed longest first, so that the
+long ones overlap instead of trailing at the end.
+
+Every run is put under ``syn/memcap.sh``, which stops it when its
+processes together go over the run's cap. The cap is ``PNR_MEM`` GB (7 by
+default). Detailed routing needs the most memory of any step, and its need
+grows with the routed wire, so a run that routes a lot of wire gets a cap
+of its own (``PNR_MEM_<run>``, 14 GB for the runs listed in
+``syn/pnr.mk``). Such a run holds ``build/pnr/big.lock`` while it runs, so
+that two of them never run at once. ``PNR_JOBS``, the number of runs at
+once, is by default one big run plus one more per ``PNR_MEM`` GB left of
+the memory available when make starts, and at most one run per
+``PNR_CORES`` cores. On an idle machine of 8 cores and 24 GiB that is two.
+
+``make pnr-<run>`` takes one run through the flow, and ``make pnr-report``
+prints the lines of finished runs. A run starts by deleting its folder, so
+a step that fails can never leave the figures of an earlier run behind for
+the report to read. Every run is driven by the same two files:
 
 - ``syn/pnr/config.mk`` sets the platform, the slang front end with
   ``SYNTH_ARGS = -noabc``, both corners (``CORNER = WC`` for synthesis,
@@ -65,12 +81,30 @@ A run is configured with make variables named after it:
    * - ``PNR_DONT_BUFFER_PORTS_<run>``
      - 0
      - ``DONT_BUFFER_PORTS`` of the flow
-   * - ``PNR_CORES``
-     - 3
-     - threads of each flow step
-   * - ``PNR_WRAP``
+   * - ``PNR_PINS_H_<run>``, ``PNR_PINS_V_<run>``
+     - M4, M5
+     - layers of the horizontal and vertical pins
+   * - ``PNR_ROUTE_CORES_<run>``
+     - ``PNR_CORES``
+     - threads of detailed routing and the steps after it
+   * - ``PNR_REPAIR_ITERATIONS_<run>``
      - none
-     - command put in front of each flow run, such as a memory cap
+     - cap on the iterations of each timing repair after CTS
+   * - ``PNR_MEM_<run>``
+     - ``PNR_MEM``
+     - memory cap of the run in GB, taken under the big-run lock if set
+   * - ``PNR_CORES``
+     - 2
+     - threads of each flow step
+   * - ``PNR_MEM``
+     - 7
+     - memory cap of a run in GB
+   * - ``PNR_JOBS``
+     - from ``nproc`` and ``MemAvailable``
+     - runs at once in ``make pnr``
+   * - ``PNR_WRAP``
+     - the run's memory cap
+     - command put in front of each flow run, in place of the cap
 
 The flow places the pins on M4 and M5 at least two tracks apart, about ten
 pins per um of die edge, and sizes the die from the utilization. Many parts
@@ -78,6 +112,19 @@ of the L1 and the bank have thousands of port bits (``rz_l1_issue`` has
 16,727), so their utilization is set low enough for the die edge to hold
 their pins with a fifth to spare. A die must also hold its tallest RAM
 macro with its halo.
+
+A die sized for its pins is large and sparse, and its wires are long. In
+our runs the detailed router took more memory than any other step, and
+more the longer the wire that global routing left it (see Results). For
+example, ``rz_xbar_rsp_cu`` at 17% utilization had 290 mm of wire and went over
+7 GB early in the router's first iteration, with three threads and again
+with one. With its pins on four layers (M4 and M6 horizontal, M5 and M7
+vertical) the same edge holds twice the pins, so the die can have about a
+third of the area. A run is made in two parts, up to global routing and
+then on to ``finish``, so that the router can have fewer threads than the
+steps before it. The L1's response part went over 7 GB in the router with
+three threads and peaked at 5.8 GB with one, in a run resumed at the
+router in the tree of the L1's layout runs.
 
 RAM macros
 ----------
@@ -297,18 +344,29 @@ RAMs.
      - 52,400
      - part of the L1
 
-The runs are ordered for the most modules per hour, small parts first. The
+``PNR_RUNS`` lists the same runs longest first (see Flow). The
 common modules (``rz_fifo``, ``rz_rr_arb``, ``rz_plru_tree``, the RAM
 wrappers) and the sub-modules (``rz_l2_retire``, ``rz_l2_atomic``,
 ``rz_det_promo``, ``rz_xbar_xpoint``) are laid out inside these runs.
 
 Three modules are glue around parts and are not in the plan: ``rz_l1``
-(815 cells), ``rz_l2_bank`` (6,819) and ``rz_scc``. A run of the glue alone
-needs the parts as black boxes with views from a port budget, as
-``syn/abstract.tcl`` makes for the crossbar's parts in ``make synth``, and
-the L1's and the bank's parts have no budget yet. The glue of ``rz_scc`` is
-the reset synchronizer, which has its own run, and the gates that hold the
-readies low until reset ends. The crossbar's bank column at 16 CUs (140,827
+(815 cells), ``rz_l2_bank`` (6,819) and ``rz_scc``. The glue of ``rz_scc``
+is the reset synchronizer, which has its own run, and the gates that hold
+the readies low until reset ends. We have not laid out the glue of the L1
+or the bank. A run of it would take the parts as black boxes, and their
+views need timing at the parts' ports. The 30% rule of the parts' own runs
+cannot serve, because it lets a part's output arrive as late as 70% of the
+cycle while the next part expects its input by 30%, so every wire between
+two parts with logic at both ends would fail by construction. The views
+would have to come either from a port budget for the parts in
+``syn/budget.tcl``, as ``syn/abstract.tcl`` uses for the crossbar's parts
+in ``make synth``, or from timing models written from the parts' own routed
+layouts. Neither exists yet, and the floorplan would have to place a dozen
+black boxes with thousands of pins each. A run of the bank's front end
+(tag stage, decision and row stage with the bank's flops around them) would
+time the decision between real flops, but it needs a wrapper that copies
+those flops out of ``rz_l2_bank``, and we have not tried it.
+The crossbar's bank column at 16 CUs (140,827
 cells) and the detector slice at 256 entries are too large for one run and
 are laid out only at the reduced sizes above.
 
@@ -324,157 +382,184 @@ metrics (``6_report.json``), the detailed router's violation report
 whose largest peak memory it gives, into one line per run. A missing
 report, a missing figure or a line it cannot parse fails the run.
 
-The first runs of ``rz_ctrl`` and ``rz_l2_walk_turn`` used ``PNR_CORES=3``
-and ran alone in our tree. The first run of ``rz_ctrl`` was made before the
-shared budget existed and used the 30% rule for every port, with no clock
-uncertainty and no ABC delay target, and so did the first run of
-``rz_l2_walk_turn``. The machine was shared with other heavy jobs (a load
-average of 25 to 33 on 8 cores during the second ``rz_ctrl`` run), so the
-run times say little about the flow itself.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Why this size
-     - Port budget
-     - Flow time
-     - Router violations by iteration
-   * - ``rz_ctrl``, first run
-     - the control block at its default configuration, about 4,000 cells
-     - 30% rule
-     - 22 min
-     - 1,230, 166, 78, 0
-   * - ``rz_ctrl``
-     - the same, with the shared budget
-     - ``syn/budget.tcl``
-     - 59 min
-     - 1,091, 128, 72, 0
-   * - ``rz_l2_walk_turn``, first run
-     - the smallest part of the L2 bank at its default size, 700 cells
-     - 30% rule
-     - 14 min
-     - 120, 0
-   * - ``rz_l2_walk_turn``
-     - the same, with the clock uncertainty and ABC target
-     - 30% rule
-     - 7 min
-     - 120, 0
-
-The lines printed by ``syn/pnr_report.py`` for these runs, before it gave
-the time and memory:
-
-.. code-block:: text
-
-   rz_ctrl: cells 4137 area 428.7 um2 utilization 49.1% WC setup 416.3 hold 5.7 BC setup 729.9 hold 36.2 ps drc 0 unrouted 0 PASS
-   rz_ctrl: cells 4363 area 444.9 um2 utilization 51.0% WC setup 99.7 hold 2.5 BC setup 438.6 hold 9.4 ps drc 0 unrouted 0 PASS
-   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 634.5 hold 13.5 BC setup 835.1 hold 38.1 ps drc 0 unrouted 0 PASS
-   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 13.5 BC setup 795.1 hold 38.1 ps drc 0 unrouted 0 PASS
-
-The cell counts include the tap and tie cells but not the fill cells. With
-the shared budget, the worst setup path of ``rz_ctrl`` at WC is the
-recovery check from ``rst_ni`` to a configuration register, because the
-budget leaves the reset input only part of the cycle.
-
-The runs of the plan so far were made with ``PNR_CORES=4`` under
-``syn/memcap.sh 16``, one at a time, each in a fresh copy of this tree.
-Other builds ran beside them, with a load average of 27 to 51 on 8 cores and
-the memory often full, so single steps took up to seven minutes to read
-their libraries and the flow times are several times what the flow needs on
-its own. These lines come from ``make pnr-report`` (``syn/pnr_report.py``)
-in the run's copy:
-
-.. code-block:: text
-
-   rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 22.7 BC setup 876.9 hold 34.6 ps drc 0 unrouted 0 time 8 min peak 1.2 GB PASS
-   rz_l1_sequencer: cells 797 area 56.9 um2 utilization 10.7% WC setup 355.7 hold 56.6 BC setup 689.6 hold 53.1 ps drc 0 unrouted 0 time 27 min peak 1.3 GB PASS
-   rz_reset_sync: cells 82 area 3.4 um2 utilization 3.8% WC setup 1518.0 hold 48.1 BC setup 1622.3 hold 32.9 ps drc 0 unrouted 0 time 5 min peak 0.9 GB PASS
-
-These three runs, like the two above, timed their ports from the clock
-port, before ``syn/pnr/repair.tcl`` moved the reference to the clock tree.
-That is pessimistic for inputs and for output setup, but it makes output
-hold look better by the tree's insertion delay.
-
-All five were run again with the current files and the four-way criterion,
-one at a time with ``PNR_CORES=2`` in a copy of the tree, beside test builds
-on the same machine. ``rz_ctrl`` and ``rz_reset_sync`` ran on the RTL in
-which the control block has its own reset, and the other three on RTL that
-this change does not touch. The L1's sequencer lost its flops when its
-stage-1 registers moved into the array, the miss table and the WCB, so it
-has no clock sink, and ``syn/pnr/repair.tcl`` times such a part from the
-clock port. Every run passed:
-
-.. code-block:: text
-
-   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 84.6 BC setup 795.1 hold 27.8 ps drc 0 unrouted 0 time 2 min peak 1.1 GB PASS
-   rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 72.5 BC setup 876.9 hold 11.5 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
-   rz_l1_sequencer: cells 2559 area 235.6 um2 utilization 10.4% WC setup 113.9 hold 56.6 BC setup 576.5 hold 53.1 ps drc 0 unrouted 0 time 3 min peak 1.3 GB PASS
-   rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 1 min peak 0.9 GB PASS
-   rz_ctrl: cells 5278 area 753.1 um2 utilization 46.2% WC setup 422.8 hold 5.6 BC setup 511.7 hold 15.6 ps drc 0 unrouted 0 time 11 min peak 3.1 GB PASS
-
-The L1's sequencer compares both registered WCB candidates since the L1's
-timing changes, which nearly doubled it, and its layout was run again in
-the same way on that RTL (``make pnr PNR_RUNS=rz_l1_sequencer
-PNR_CORES=2``). It passes:
-
-.. code-block:: text
-
-   rz_l1_sequencer: cells 4356 area 438.3 um2 utilization 9.7% WC setup 97.5 hold 56.6 BC setup 554.6 hold 53.1 ps drc 0 unrouted 0 time 20 min peak 1.7 GB PASS
-
-The other runs of the plan did not finish:
+Every figure below is a line of ``syn/pnr_report.py`` from the run's own
+copy of the tree, printed by ``make pnr-report PNR_RUNS=<run>`` or at the
+end of ``make pnr``. The runs were made on a machine shared with synthesis,
+test builds and the other layout runs (load averages of 15 to 40 on 8
+cores), so the times say little about the flow itself. Unless the table
+says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
+(``PNR_WRAP="syn/memcap.sh 7"``), with at most two of our runs at a time.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``rz_xbar_rsp_cu``
-     - Stopped in pin placement at 40% utilization with 4,787 pins for
-       3,820 places. Its utilization is now 17% and it has not been run
-       again.
+     - Made with
    * - ``rz_l2_rsp_port``
-     - Killed by signal 9 in the first detailed routing iteration after
-       36 minutes, at 2.4 GB, while the machine had no free memory. Our cap
-       was not reached, so this was not a fault of the part. Not run again.
-   * - ``rz_l1_fill``, first run
-     - Stopped in CTS at the resizer's cap on hold buffers (888) with the
-       RAM's data inputs still 30 ps short of hold. The inputs were timed
-       from the clock port and so came early by the tree's latency, which
-       is why the port delays now follow the tree.
+     - pass
+     - ``make pnr PNR_CORES=2`` under a 10 GB cap, on the RTL before the
+       crossbar column's registered picks (which do not touch it)
+   * - ``rz_l2_walk``
+     - pass
+     - the same run as ``rz_l2_rsp_port``
+   * - ``rz_l2_decide``
+     - fails setup at WC by 337.2 ps, a path from an input to an output
+       (see below)
+     - ``make pnr-rz_l2_decide``
+   * - ``rz_l2_wb_queue``
+     - pass
+     - ``make pnr PNR_RUNS=rz_l2_wb_queue``
+   * - ``rz_reset_sync``
+     - pass, the first run made up to global routing and then on to
+       ``finish``, with the same figures as before
+     - ``make pnr PNR_RUNS=rz_reset_sync``
+   * - ``rz_scope_detector_4x2x64``
+     - pass
+     - ``make pnr PNR_RUNS=rz_scope_detector_4x2x64``
+   * - ``rz_l2_tag_stage``
+     - pass, with its 4,765 pins on four layers at 20% utilization
+     - ``make pnr PNR_RUNS=rz_l2_tag_stage``
    * - ``rz_l1_fill``
-     - Passed CTS without a hold buffer and stopped in global routing with
-       congestion (10,128 overflows, on M4 and M6 most of all) in a 3 um
-       strip between the die edge and the RAM macro. The RAM takes its
-       write data straight from the part's ports and gives its read data
-       straight to them. The macro placer put the macro at the left edge
-       with its pins facing it, the pin placer put 1,030 of the 1,047 pins
-       there, and every port buffer sat in the core beyond the macro, so
-       about 2,000 nets ran around the macro and back. The run is now made
-       without port buffers (``PNR_DONT_BUFFER_PORTS_rz_l1_fill``), which
-       has not been tried yet.
-   * - ``rz_xbar_2x1``, first run
-     - Stopped in CTS at the resizer's cap with 6,355 hold buffers and
-       hold still short by up to 225 ps at the crosspoints' storage flops,
-       for the same reason as the first ``rz_l1_fill`` run. A push flit
-       goes from the port straight into the storage flops, and the minimum
-       input delay of the budget (30 ps) counted from the clock port left
-       the whole tree's latency to be made up by buffers.
-   * - ``rz_xbar_2x1``, second run
-     - Stopped in CTS when the port delays were set again from the tree,
-       because the power grid had added VDD and VSS as ports and
-       ``rz_budget_apply`` found no budget for them. ``syn/pnr/ports.tcl``
-       now leaves power and ground ports out.
+     - pass
+     - the same run as ``rz_l2_rsp_port``, without port buffers
+   * - ``rz_l1_respond``
+     - pass
+     - ``make pnr-rz_l1_respond`` in the tree of the L1's layout runs
 
-A third run of ``rz_xbar_2x1``, with that change, has no result here yet.
+.. code-block:: text
 
-The RAM views have thus been read by every step up to global routing
-(``rz_l1_fill``) but not yet carried through a whole run, so the runs with
-RAMs (``rz_mem_port`` and the L1's and the bank's RAM parts) wait on a
-passing ``rz_l1_fill``. The plan's remaining runs, in order, are
-``rz_l2_rsp_port``, ``rz_l2_walk``, ``rz_l1_fill``,
-``rz_mem_port``, then ``rz_l2_decide`` through ``rz_l1_issue`` as listed in
-``PNR_RUNS``. No run of the plan has a failing timing path yet, so there
-is none to report to the units' designers.
+   rz_l2_rsp_port: cells 4380 area 533.6 um2 utilization 25.3% WC setup 324.6 hold 77.7 BC setup 675.8 hold 11.4 ps drc 0 unrouted 0 time 35 min peak 2.2 GB PASS
+   rz_l2_walk: cells 6178 area 685.4 um2 utilization 26.6% WC setup 816.5 hold 77.6 BC setup 893.5 hold 11.1 ps drc 0 unrouted 0 time 17 min peak 2.8 GB PASS
+   rz_l2_decide: cells 9260 area 819.8 um2 utilization 16.1% WC setup -337.2 hold 57.0 BC setup 320.8 hold 53.4 ps drc 0 unrouted 0 time 54 min peak 2.4 GB FAIL WC setup
+   rz_l2_wb_queue: cells 16309 area 2283.0 um2 utilization 43.2% WC setup 906.3 hold 82.6 BC setup 1328.0 hold 15.4 ps drc 0 unrouted 0 time 41 min peak 6.0 GB PASS
+   rz_scope_detector_4x2x64: cells 19044 area 2481.1 um2 utilization 41.8% WC setup 627.9 hold 56.6 BC setup 823.8 hold 14.7 ps drc 0 unrouted 0 time 62 min peak 6.1 GB PASS
+   rz_l2_tag_stage: cells 16327 area 1884.8 um2 utilization 24.7% WC setup 265.4 hold 67.2 BC setup 642.4 hold 8.3 ps drc 0 unrouted 0 time 69 min peak 6.3 GB PASS
+   rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
+   rz_l1_fill: cells 4465 area 1144.5 um2 utilization 7.6% WC setup 1188.2 hold 64.5 BC setup 1476.9 hold 15.7 ps drc 0 unrouted 0 time 39 min peak 1.9 GB PASS
+   rz_l1_respond: cells 9517 area 937.1 um2 utilization 10.7% WC setup 326.1 hold 81.1 BC setup 628.3 hold 22.6 ps drc 0 unrouted 0 time 57 min peak 5.8 GB PASS
+
+The decision part ``rz_l2_decide`` has no flop, and its worst path runs
+from ``req_i[611]`` (an address bit of the request) through the tag
+compare, the hit and way pick and the line-state logic to
+``line_state_o[1]``. It has 26 cells, 8 of them buffers, and takes
+1,294 ps from port to port, while the 30% rule leaves 960 ps. It missed by
+72 ps already before placement, with no wires. The setup repair after CTS
+stayed at about -317 ps from its 380th iteration to its 1,890th in a first
+run, so the run now stops that repair after 300 iterations
+(``PNR_REPAIR_ITERATIONS_rz_l2_decide``). The path has gone to the bank's
+designers. It is the only miss so far that comes from the RTL, and it
+fails only because it runs from an input to an output through a part
+without a flop.
+
+These runs did not finish:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What happened
+   * - ``rz_xbar_rsp_cu``
+     - Stopped at the 7 GB cap in detailed routing twice. At 17%
+       utilization with its pins on M4 and M5 it went over early in the
+       router's first iteration. On the current RTL, with its pins on four
+       layers at 45%, it met timing after CTS (WC setup +834.8 ps) and went
+       over at 70% of the first iteration. It now has the 14 GB cap, which
+       has not been tried.
+   * - ``rz_xbar_2x1``
+     - On the RTL before the crossbar column's registered picks, with the
+       power ports left out of the budget, it passed CTS (WC setup
+       +385.1 ps) and global routing and was stopped at a 10 GB cap at 70%
+       of the router's first iteration. It now has its pins on four layers
+       at 50% utilization and the 14 GB cap, which have not been tried on
+       any RTL.
+   * - ``rz_l2_row_stage``
+     - With its 4,635 pins on four layers at 15% utilization, it met timing
+       after global routing (WC setup +856.2 ps) and was stopped at the
+       7 GB cap at 70% of the router's first iteration. It now has the
+       14 GB cap, which has not been tried.
+   * - ``rz_mem_port``
+     - Met timing after global routing (WC setup +206.5 ps) and was
+       stopped at the 7 GB cap early in the router's first iteration. It
+       now has the 14 GB cap, which has not been tried.
+
+The detailed router's memory grew with the wire that global routing left
+it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Wire after global routing
+     - Router's memory
+   * - ``rz_l1_fill``
+     - 17 mm
+     - 1.9 GB, finished
+   * - ``rz_l2_rsp_port``
+     - 22 mm
+     - 2.2 GB, finished
+   * - ``rz_l2_walk``
+     - 31 mm
+     - 2.6 GB, finished
+   * - ``rz_l2_decide``
+     - 77 mm
+     - 2.4 GB, finished
+   * - ``rz_l2_wb_queue``
+     - 78 mm
+     - 5.4 GB, finished
+   * - ``rz_l1_respond``
+     - 88 mm
+     - 5.6 GB, finished
+   * - ``rz_l2_tag_stage``, four pin layers
+     - 120 mm
+     - 6.3 GB, finished
+   * - ``rz_l2_row_stage``, four pin layers
+     - 161 mm
+     - 6.6 GB at 60% of the first iteration, then over 7 GB
+   * - ``rz_xbar_2x1``
+     - 208 mm
+     - 8.9 GB at 70% of the first iteration, then over 10 GB
+   * - ``rz_xbar_rsp_cu``, four pin layers
+     - 217 mm
+     - 6.8 GB at 60% of the first iteration, then over 7 GB
+   * - ``rz_xbar_rsp_cu``, two pin layers
+     - 290 mm
+     - 5.2 GB at 10% of the first iteration, then over 7 GB
+   * - ``rz_mem_port``
+     - 366 mm
+     - 5.6 GB at 10% of the first iteration, then over 7 GB
+
+The memory rises with the wire, but loosely, since ``rz_l2_wb_queue``
+needed more than twice the memory of ``rz_l2_decide`` for the same wire. So
+the 14 GB cap of the large runs is a guess from this table, not a
+measurement. The bank's large parts
+(``rz_l2_data``, ``rz_l2_mshr``, ``rz_l2_tags``, ``rz_l2_rsp_queue``)
+and the execute stage carry that cap because they are larger than
+``rz_mem_port`` and ``rz_l2_row_stage``.
+
+The runs that passed before the changes above, and whose RTL and settings
+have not changed since, were not run again. Their lines, with the port
+delays taken from the clock tree, are:
+
+.. code-block:: text
+
+   rz_l2_walk_turn: cells 699 area 79.4 um2 utilization 46.3% WC setup 594.5 hold 84.6 BC setup 795.1 hold 27.8 ps drc 0 unrouted 0 time 2 min peak 1.1 GB PASS
+   rz_l1_drain: cells 252 area 24.9 um2 utilization 25.9% WC setup 778.0 hold 72.5 BC setup 876.9 hold 11.5 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
+   rz_ctrl: cells 5278 area 753.1 um2 utilization 46.2% WC setup 422.8 hold 5.6 BC setup 511.7 hold 15.6 ps drc 0 unrouted 0 time 11 min peak 3.1 GB PASS
+   rz_l1_sequencer: cells 4356 area 438.3 um2 utilization 9.7% WC setup 97.5 hold 56.6 BC setup 554.6 hold 53.1 ps drc 0 unrouted 0 time 20 min peak 1.7 GB PASS
+
+The L1's sequencer has no flop, so it has no clock tree and its ports are
+timed from the clock port, which is exact there. With the shared budget,
+the worst setup path of ``rz_ctrl`` at WC is the recovery check from
+``rst_ni`` to a configuration register.
+
+Of our runs, ``rz_l2_req_input``, ``rz_l2_exec_stage`` (now with its pins
+on four layers at 24% utilization), ``rz_l2_rsp_queue``, ``rz_l2_tags``,
+``rz_l2_mshr`` and ``rz_l2_data`` have not been run yet, nor
+``rz_xbar_2x1`` and ``rz_xbar_rsp_cu`` under their current settings. A whole ``make pnr`` has not been run with the parallel jobs, so
+its total time is not known. The L1's parts other than those above are
+taken through the flow in a separate tree, and their lines are not here
+yet.
 
 Netlist simulation
 ------------------
