@@ -62,6 +62,10 @@ PNR_UTILIZATION_rz_mem_port := 35
 # global routing failed with congestion beside the macro's pins.
 PNR_DONT_BUFFER_PORTS_rz_l1_fill := 1
 
+# The L1's data RAM is wired to the array's ports in the same way, so the
+# array is laid out without port buffers too.
+PNR_DONT_BUFFER_PORTS_rz_l1_array := 1
+
 PNR_SOURCES := $(shell $(CURDIR)/syn/pnr/sources.sh $(TOP_F))
 
 # The flow gets a clean environment, because the flags of this make and its
