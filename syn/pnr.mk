@@ -69,6 +69,10 @@ PNR_UTILIZATION_rz_mem_port := 35
 # global routing failed with congestion beside the macro's pins.
 PNR_DONT_BUFFER_PORTS_rz_l1_fill := 1
 
+# The L1's data RAM is wired to the array's ports in the same way, so the
+# array is laid out without port buffers too.
+PNR_DONT_BUFFER_PORTS_rz_l1_array := 1
+
 # The decision part is logic from its inputs to its outputs and misses the
 # port rule by over 300 ps at WC. Its repair after CTS stays at the same
 # slack for thousands of iterations, so we stop it after a few hundred.
