@@ -415,11 +415,18 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
        ``finish``, with the same figures as before
      - ``make pnr PNR_RUNS=rz_reset_sync``
    * - ``rz_scope_detector_4x2x64``
-     - pass
+     - pass, on the slice before its table write moved to M, and not run
+       again since
      - ``make pnr PNR_RUNS=rz_scope_detector_4x2x64``
    * - ``rz_l2_tag_stage``
      - pass, with its 4,765 pins on four layers at 20% utilization
      - ``make pnr PNR_RUNS=rz_l2_tag_stage``
+   * - ``rz_l2_row_stage``
+     - pass. The run was stopped at the 7 GB cap in detailed routing, and
+       its router was then taken on from the saved global route with three
+       threads under a 9 GB cap
+     - ``make pnr PNR_RUNS=rz_l2_row_stage``, then the flow's ``finish``
+       and the sign-off step in the same run folder
    * - ``rz_l1_fill``
      - pass
      - the same run as ``rz_l2_rsp_port``, without port buffers
@@ -436,6 +443,7 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
    rz_scope_detector_4x2x64: cells 19044 area 2481.1 um2 utilization 41.8% WC setup 627.9 hold 56.6 BC setup 823.8 hold 14.7 ps drc 0 unrouted 0 time 62 min peak 6.1 GB PASS
    rz_l2_tag_stage: cells 16327 area 1884.8 um2 utilization 24.7% WC setup 265.4 hold 67.2 BC setup 642.4 hold 8.3 ps drc 0 unrouted 0 time 69 min peak 6.3 GB PASS
    rz_reset_sync: cells 109 area 5.0 um2 utilization 3.1% WC setup 939.2 hold 21.3 BC setup 1019.0 hold 22.7 ps drc 0 unrouted 0 time 2 min peak 1.0 GB PASS
+   rz_l2_row_stage: cells 16842 area 2040.7 um2 utilization 18.8% WC setup 847.3 hold 74.3 BC setup 1229.5 hold 10.4 ps drc 0 unrouted 0 time 41 min peak 7.7 GB PASS
    rz_l1_fill: cells 4465 area 1144.5 um2 utilization 7.6% WC setup 1188.2 hold 64.5 BC setup 1476.9 hold 15.7 ps drc 0 unrouted 0 time 39 min peak 1.9 GB PASS
    rz_l1_respond: cells 9517 area 937.1 um2 utilization 10.7% WC setup 326.1 hold 81.1 BC setup 628.3 hold 22.6 ps drc 0 unrouted 0 time 57 min peak 5.8 GB PASS
 
@@ -447,8 +455,9 @@ compare, the hit and way pick and the line-state logic to
 72 ps already before placement, with no wires. The setup repair after CTS
 stayed at about -317 ps from its 380th iteration to its 1,890th in a first
 run, so the run now stops that repair after 300 iterations
-(``PNR_REPAIR_ITERATIONS_rz_l2_decide``). The path has gone to the bank's
-designers. It is the only miss so far that comes from the RTL, and it
+(``PNR_REPAIR_ITERATIONS_rz_l2_decide``). The path is in the bank's RTL
+and is listed in the known issues. It is the only miss so far that comes
+from the RTL, and it
 fails only because it runs from an input to an output through a part
 without a flop.
 
@@ -464,8 +473,10 @@ These runs did not finish:
        utilization with its pins on M4 and M5 it went over early in the
        router's first iteration. On the current RTL, with its pins on four
        layers at 45%, it met timing after CTS (WC setup +834.8 ps) and went
-       over at 70% of the first iteration. It now has the 14 GB cap, which
-       has not been tried.
+       over at 70% of the first iteration. Its router, taken on from the
+       saved global route with three threads under an 11 GB cap, went to
+       8.5 GB and had 995 violations left in its third iteration when it
+       was stopped for lack of time. It now has the 14 GB cap.
    * - ``rz_xbar_2x1``
      - On the RTL before the crossbar column's registered picks, with the
        power ports left out of the budget, it passed CTS (WC setup
@@ -473,11 +484,6 @@ These runs did not finish:
        of the router's first iteration. It now has its pins on four layers
        at 50% utilization and the 14 GB cap, which have not been tried on
        any RTL.
-   * - ``rz_l2_row_stage``
-     - With its 4,635 pins on four layers at 15% utilization, it met timing
-       after global routing (WC setup +856.2 ps) and was stopped at the
-       7 GB cap at 70% of the router's first iteration. It now has the
-       14 GB cap, which has not been tried.
    * - ``rz_mem_port``
      - Met timing after global routing (WC setup +206.5 ps) and was
        stopped at the 7 GB cap early in the router's first iteration. It
@@ -515,7 +521,8 @@ it:
      - 6.3 GB, finished
    * - ``rz_l2_row_stage``, four pin layers
      - 161 mm
-     - 6.6 GB at 60% of the first iteration, then over 7 GB
+     - over 7 GB in the first iteration, and 7.7 GB, finished, under a
+       9 GB cap
    * - ``rz_xbar_2x1``
      - 208 mm
      - 8.9 GB at 70% of the first iteration, then over 10 GB
@@ -557,9 +564,56 @@ Of our runs, ``rz_l2_req_input``, ``rz_l2_exec_stage`` (now with its pins
 on four layers at 24% utilization), ``rz_l2_rsp_queue``, ``rz_l2_tags``,
 ``rz_l2_mshr`` and ``rz_l2_data`` have not been run yet, nor
 ``rz_xbar_2x1`` and ``rz_xbar_rsp_cu`` under their current settings. A whole ``make pnr`` has not been run with the parallel jobs, so
-its total time is not known. The L1's parts other than those above are
-taken through the flow in a separate tree, and their lines are not here
-yet.
+its total time is not known. Of the L1's parts, ``rz_l1_fill`` and ``rz_l1_respond`` pass (above),
+and none of the five larger ones has finished. Each was run with
+``make pnr-<run>`` under a memory cap and stopped as the table gives. The
+slack after global routing is the flow's own figure at that step, from
+estimated wires. Each of these parts has thousands of port bits, so its die
+is sized for its pins at a low utilization and global routing leaves the
+router a lot of wire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Utilization
+     - Cells after Yosys
+     - Worst setup slack after global routing
+     - How far it ran
+   * - ``rz_l1_array``
+     - 35%, no port buffers
+     - 44,564
+     - +15.6 ps (255 mm of wire)
+     - stopped in detailed routing at the 7 GB cap with three threads. A
+       second try of the router with one thread under a 6 GB cap was
+       stopped by hand in its first iteration, for lack of time
+   * - ``rz_l1_miss``
+     - 12%
+     - 46,838
+     - +38.7 ps
+     - stopped in detailed routing at the 7 GB cap with two threads, and
+       again at a 12 GB cap with one thread at 10% of the first iteration
+       (11.0 GB)
+   * - ``rz_l1_wcb``
+     - 4%
+     - 44,719
+     - +16.5 ps
+     - stopped at the 7 GB cap at the start of detailed routing
+   * - ``rz_l1_front``
+     - 3%
+     - 21,741
+     - -4.6 ps
+     - stopped at the 7 GB cap at the start of detailed routing, and it
+       already missed setup after global routing
+   * - ``rz_l1_issue``
+     - 2% (a die of 612 um)
+     - 66,918
+     - none
+     - stopped after 2.5 hours in placement
+
+The four-layer pin placement that let the bank's row and tag stages go to a
+higher utilization has not been tried on the L1's parts, and it is the next
+thing to try, because it shrinks both the die and the wire.
 
 Netlist simulation
 ------------------

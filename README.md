@@ -245,8 +245,9 @@ their RTL.
 | `rz_l2_rsp_port` | default, placeholder port budget | 4,380 | +324.6 ps | +77.7 ps | +675.8 ps | +11.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS="rz_l2_rsp_port ..."` |
 | `rz_l2_walk` | default, placeholder port budget | 6,178 | +816.5 ps | +77.6 ps | +893.5 ps | +11.1 ps | 0 | 0 | pass | the same |
 | `rz_l2_wb_queue` | default, placeholder port budget | 16,309 | +906.3 ps | +82.6 ps | +1,328.0 ps | +15.4 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_l2_wb_queue` |
-| `rz_scope_detector_4x2x64` | 4 CUs, 2 banks, 64 entries, 2 sync slots | 19,044 | +627.9 ps | +56.6 ps | +823.8 ps | +14.7 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_scope_detector_4x2x64` |
+| `rz_scope_detector_4x2x64` | 4 CUs, 2 banks, 64 entries, 2 sync slots | 19,044 | +627.9 ps | +56.6 ps | +823.8 ps | +14.7 ps | 0 | 0 | pass, on the slice before its table write moved to M | `make pnr PNR_RUNS=rz_scope_detector_4x2x64` |
 | `rz_l2_tag_stage` | default, placeholder port budget, pins on four layers | 16,327 | +265.4 ps | +67.2 ps | +642.4 ps | +8.3 ps | 0 | 0 | pass | `make pnr PNR_RUNS=rz_l2_tag_stage` |
+| `rz_l2_row_stage` | default, placeholder port budget, pins on four layers | 16,842 | +847.3 ps | +74.3 ps | +1,229.5 ps | +10.4 ps | 0 | 0 | pass, its router resumed under a 9 GB cap | `make pnr PNR_RUNS=rz_l2_row_stage` |
 | `rz_l2_decide` | default, placeholder port budget | 9,260 | -337.2 ps | +57.0 ps | +320.8 ps | +53.4 ps | 0 | 0 | fail, an input-to-output path | `make pnr-rz_l2_decide` |
 | `rz_l1_drain` | default | 252 | +778.0 ps | +72.5 ps | +876.9 ps | +11.5 ps | 0 | 0 | pass (earlier) | `make pnr PNR_RUNS=rz_l1_drain` |
 | `rz_l1_sequencer` | default | 4,356 | +97.5 ps | +56.6 ps | +554.6 ps | +53.1 ps | 0 | 0 | pass (earlier), port delays from the clock port (no clock sink) | `make pnr PNR_RUNS=rz_l1_sequencer` |
@@ -256,13 +257,21 @@ their RTL.
 The decision part `rz_l2_decide` has no flop, and its worst path runs from
 the request's address through the tag compare to the line state, 1,294 ps
 from port to port against the 960 ps that the parts' placeholder rule
-leaves. That path has gone to the bank's designers. The crossbar CU row
-`rz_xbar_rsp_cu`, the crossbar at 2x1, `rz_mem_port` and the bank's row
-stage met timing after CTS or global routing but were stopped at their
-memory cap (7 or 10 GB) in detailed routing, whose memory grows with the
-routed wire. They now have a 14 GB cap under a lock, which has not been
-tried. The bank's other parts have not been run, and neither has a whole
-`make pnr`.
+leaves. That path is in the bank's RTL. The crossbar CU row
+`rz_xbar_rsp_cu`, the crossbar at 2x1 and `rz_mem_port` met timing after
+CTS or global routing but were stopped at their memory cap (7 or 10 GB) in
+detailed routing, whose memory grows with the routed wire. They now have a
+14 GB cap under a lock. The bank's row stage stopped in the same way, and
+its run was then taken on from global routing with the router under a 9 GB
+cap, which it finished at 7.7 GB. The CU row's router, taken on in the same way under an 11 GB cap on the current RTL, went to 8.5 GB and had about 1,000 violations left in its third iteration when it was stopped for lack of time. The L1's
+array, miss table and WCB met timing after global routing (+15.6, +38.7 and
++16.5 ps) and its front end missed by 4.6 ps there, and all four were
+stopped at their memory cap in detailed routing. The L1's issue stage, at
+2% utilization for its 16,732 port bits, was stopped in placement after
+2.5 hours. The bank's request input, execute stage, response queue, tags,
+MSHRs and data array have not been run, and neither has a whole
+`make pnr`, so its time is not known. The detector slice ran on its RTL
+from before its table write moved to M, and was not run again.
 
 The netlist of the 2x1x64 build (723,323 cells, 27 RAM macros with the
 project's own models in `dv/gls/rz_gls_rams.v`) leaves reset from X with
@@ -307,10 +316,18 @@ has not been shown on this netlist.
   L1 test `atomic_behind_reserved` covers the atomic's own hazard, but a
   copy of the sequencer that drops the hazard of the line it closes still
   passes it.
-- Twelve runs pass `make pnr` under the four-way criterion, and `rz_ctrl` is
-  the only whole unit among them. No run over 20,000 cells has passed. The bank's decision part fails setup at WC, and the
-  runs of the crossbar and the memory port went over their memory cap in
-  detailed routing. The netlist checks passed
+- `make pnr` fails. Thirteen runs pass under the four-way criterion, and
+  `rz_ctrl` is the only whole unit among them. No run over 20,000 cells has
+  passed. The bank's decision part fails setup at WC by 337.2 ps on a path
+  from its inputs through the tag compare to its line state, in a part with
+  no flop, against the parts' placeholder port rule. The runs of the
+  crossbar, the memory port and the L1's array, miss
+  table, WCB and front end went over their memory caps in detailed routing
+  (the front end also missed setup by 4.6 ps after global routing), the
+  L1's issue stage did not finish placement, and six of the bank's parts
+  have not been run (see Synthesis and layout). The glue of `rz_l1`,
+  `rz_l2_bank` and `rz_scc` is not laid out by any run, because the parts
+  have no port budget that could serve as their black-box views. The netlist checks passed
   on a netlist of the RTL before the L1 and the bank were retimed, and the
   forced-X run of the reset bench has not finished (see Synthesis and
   layout). The release waits for these.
