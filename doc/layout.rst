@@ -124,7 +124,7 @@ third of the area. A run is made in two parts, up to global routing and
 then on to ``finish``, so that the router can have fewer threads than the
 steps before it. The L1's response part went over 7 GB in the router with
 three threads and peaked at 5.8 GB with one, in a run resumed at the
-router in the tree of the L1's layout runs.
+router in a copy of this tree.
 
 RAM macros
 ----------
@@ -432,7 +432,7 @@ says otherwise, a run used ``PNR_CORES=3`` under a 7 GB cap
      - the same run as ``rz_l2_rsp_port``, without port buffers
    * - ``rz_l1_respond``
      - pass
-     - ``make pnr-rz_l1_respond`` in the tree of the L1's layout runs
+     - ``make pnr-rz_l1_respond`` in a copy of this tree
 
 .. code-block:: text
 
