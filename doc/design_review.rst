@@ -621,7 +621,7 @@ Two changes of the bank's pipeline for timing were each read before their
 RTL by a reviewer who had not seen them, with the requirements, the
 specification and the proposal. The detector slice's table is now written
 in M from registers (BD rows). The move of the tags' line state write from
-D to M (BT rows) was reviewed but did not land, so its findings stay with
+D to M (BT rows) was reviewed but is not in the RTL, so its findings stay with
 that change and are open.
 
 .. list-table::
@@ -682,38 +682,38 @@ that change and are open.
        entry 0 when all 64 are valid, because the free search then gives 0.
      - high
      - Write only when the search finds a free entry.
-     - open, the change did not land
+     - open, the change is not in the RTL
    * - BT2
      - The formal set ``tags`` assumes that T never reads the set in M, so
        it cannot reach the new forward of the line state write.
      - medium
      - Relax the assumption and compare each read with the arrays a cycle
        later.
-     - open, the change did not land
+     - open, the change is not in the RTL
    * - BT3
      - The formal set ``walk`` would prove a copy of the new M flops, which
        would sit in the row stage outside its harness.
      - medium
      - Keep the M register and the D bypass in ``rz_l2_tags``.
-     - open, the change did not land
+     - open, the change is not in the RTL
    * - BT4
      - Mutants M018, M021 and M022 sit on lines that the change moves or
        repeats.
      - medium
      - Move each row to its new line, and prove M022 again.
-     - open, the change did not land
+     - open, the change is not in the RTL
    * - BT5
      - The move alone cannot close 1.9 ns, because the late decision also
        reaches the detector, the data array's address, the MSHR enables and
        the row stage.
      - medium
      - Report the slack per group of endpoints before and after.
-     - open, the change did not land
+     - open, the change is not in the RTL
    * - BT6 to BT9
      - The PLRU bypass adds a tree update, PLRU hazards are reached but not
        checked, two assertions can be written against the arrays alone, and
        four documents need the new stage.
      - low
      - As stated.
-     - open, the change did not land
+     - open, the change is not in the RTL
 
