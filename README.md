@@ -124,13 +124,13 @@ CI, and the reference model's search figure from a run of
 | Memory port with 200 cycles of latency, two banks | 0.5 lines per cycle | 0.500 reads, 0.500 writes | `make test-mem`, tests `bw_read`, `bw_write` |
 | Crossbar, accepted flits per bank per cycle, 16x8, one-entry normal lane | one | 1.000 | `make test-xbar`, test `throughput` |
 | Crossbar buffer bits at 16x8 (payload of every crosspoint, both networks) | reported only | 307,200 with one normal and two reserved request entries per pair, against 448,896 with full flits and two entries in each lane | counted from the RTL, and checked with Yosys `stat` on one bank column and one CU row (323,384 flops in all) |
-| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 2,923 of 2,928 lines and 1,129 of 1,134 branches in all from 339 test runs, every module at 100% but `rz_l1_issue` (99.0% of lines, 96.4% of branches), `rz_l1_miss` (99.3% of lines, 98.7% of branches) and `rz_l1_wcb` (98.2% of lines, 95.8% of branches), with the exclusion rules of `dv/cov/exclusions.txt`, each with its reason | `make coverage` |
+| RTL line and branch coverage over the unit and 2x1 and 4x2 top-level tests | at least 90% per module, unit and whole | 3,005 of 3,011 lines and 1,152 of 1,158 branches in all from 339 test runs, every module at 100% but `rz_l1_issue` (99.0% of lines, 96.4% of branches), `rz_l1_miss` (99.3% of lines, 98.7% of branches), `rz_l1_wcb` (98.2% of lines, 95.8% of branches) and `rz_xbar_req_bank` (111 of 112 lines, 29 of 30 branches, the missed point not yet looked at), with the exclusion rules of `dv/cov/exclusions.txt`, each with its reason | `make coverage` |
 | Cover points of the test plan | every one hit | 70 of 70 hit, none known (`l2_walk_retry_pending_c` left the plan, proved unreachable by `make formal`, set `walk`) | `make coverage` |
 | Formal property sets | pass | 6 of 6: crossbar and walk engine unbounded, MSHR file, tags, detector and memory port bounded to depth 13, 12, 18 and 12 | `make formal` |
 | Promotion protocol, message model, with credits at lane depths 1 and 2 | passes | 2,383,040 states at depth 1 and 1,538,416 at depth 2, in two runs each | `make model` |
 | Promotion protocol, pipeline model | passes | 81,559 states | `make model` |
 | Reference model's order search of mixed blocks, `sys_mixed_words` seeds 1 to 10, 4x2 | every search decided within 1,000,000 steps | all decided, at most 24,041 steps (0.07 s) in one search with `+waves=8 +ops=80`, and 1,634 steps with `+check_memory=1` | `make model-mixed-sweep` |
-| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 28 minutes (1,678 s), 598 passed, 0 failed, with two other test builds running on the machine; about 12,300 s of CPU (build 6,774 s, tests 2,620 s, mutants 1,629 s, elab 623 s, formal 423 s, lint 233 s); at most 17.4 GB in use on the machine, in the build stage | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 30 minutes | 20 minutes (1,199 s), 598 passed, 0 failed, with nothing else running; about 8,800 s of CPU (build 4,702 s, tests 1,927 s, mutants 1,189 s, elab 443 s, formal 332 s, lint 169 s, coverage 8 s); at most 17.7 GB in use on the machine, in the build stage | `bash .ci/run` |
 
 ## Using it
 
@@ -288,16 +288,11 @@ has not been shown on this netlist.
 
 ## Known issues
 
-- `bash .ci/run` took 984 s on 8 cores and about 6,900 s of CPU with
-  nothing else running, so a 2-core machine would need about an hour (an
-  estimate from the CPU time, not a run). The CPU time of the run in the
-  results table, made beside two other test builds, would bring a 2-core
-  machine near the two-hour limit. The run with nothing else running
-  had up to 21.2 GB in use in the build stage, where the 16x8 Verilation
-  runs beside lint, elab and the unit builds, which leaves little room on a
-  machine of 24 GiB. The CPU time of earlier runs (about 13,000 s) was
-  measured on a machine shared with synthesis and layout, and the cause of
-  the difference was not looked into.
+- The run of `bash .ci/run` in the results table used about 8,800 s of
+  CPU, so a 2-core machine would need about 75 minutes (an estimate from
+  the CPU time, not a run). Its build stage had up to 17.7 GB in use, and an
+  earlier run up to 21.2 GB, where the 16x8 Verilation runs beside lint,
+  elab and the unit builds, which leaves little room on a machine of 24 GiB.
 - Timing at 400 MHz is met by `rz_ctrl`, `rz_mem_port`, `rz_l1` and the
   crossbar, with placement wires and port budgets. The
   L1 meets only after `repair_timing`: after `repair_design` it is at
