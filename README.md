@@ -306,6 +306,11 @@ has not been shown on this netlist.
   -1,902.4 ps before its detector slice wrote its table in M, and
   `doc/synthesis.rst` gives the paths left. Hold is not checked
   by `make synth`.
+- The formal set `xbar` took 118 s in the CI run of the results table,
+  but on a machine loaded with layout and test runs (load 15 to 40 on 8
+  cores) it reached its time limit of 480 s twice before it passed, on the
+  crossbar with its registered picks. Main's crossbar before that change
+  took 431 s on the same machine, so the set sits near its limit under load.
 - No test reaches a waiting atomic that closes an open WCB line of its own
   address while a reserved-lane write of that line is unacknowledged. The
   L1 test `atomic_behind_reserved` covers the atomic's own hazard, but a
